@@ -1,0 +1,189 @@
+Interface
+=========
+
+The complex has one clock (``clk``) and one synchronous active-low reset
+(``rst_n``). Every input is sampled and every output is driven on the rising
+edge of ``clk``. The reset is also the reset of the three bus ports, so the SoC
+asserts it together with the reset of the interconnect they attach to.
+
+Ports
+-----
+
+=================== ====== ===== ==================================================================
+Port                Dir    Width Description
+=================== ====== ===== ==================================================================
+``clk``             in     1     clock, 400 MHz target
+``rst_n``           in     1     synchronous reset, active low
+``boot_addr``       in     32    first packet of context 0, 16-byte aligned, held stable in reset
+``boot_run``        in     1     1: context 0 runs from ``boot_addr`` after reset. 0: it stays
+                                 halted until resumed over APB
+``irq_src``         in     64    interrupt sources, synchronous to ``clk``
+``m_axi_*``         both         AXI4 master, 128-bit data, 3-bit ID, 32-bit address
+``s_axi_*``         both         AXI4 slave, 64-bit data, 4-bit ID, 32-bit address
+``s_apb_*``         both         APB slave (APB4 with ``pstrb``), 16-bit address, 32-bit data
+=================== ====== ===== ==================================================================
+
+The AXI master carries all five channels with ``awid``, ``awaddr``, ``awlen``,
+``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``wdata``,
+``wstrb``, ``wlast``, ``bid``, ``bresp`` and the same read signals. The AXI
+slave has no lock, cache or prot inputs. The APB slave has ``psel``,
+``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pready``,
+``prdata`` and ``pslverr``.
+
+Memory map
+----------
+
+================= ================= ======= ===========================================================
+Region            Base              Size    Reached by
+================= ================= ======= ===========================================================
+I-TCM             ``0x0000_0000``   64 KB   fetch and the AXI slave. A core load or store faults
+D-TCM             ``0x0002_0000``   128 KB  core loads and stores and the AXI slave
+System registers  ``0x0004_0000``   64 KB   core loads and stores (device accesses) and APB
+Device            ``0x4000_0000``   1 GB    core loads and stores, uncached, through the AXI master
+Cacheable         ``0x8000_0000``   2 GB    not in this release: fetch, load and store fault
+================= ================= ======= ===========================================================
+
+Every other address raises an access fault. The AXI slave uses the same
+offsets for the two TCMs and answers DECERR elsewhere. APB offsets are the
+system register offsets below.
+
+AXI4 master
+-----------
+
+Device accesses are single-beat INCR bursts (``awlen`` and ``arlen`` 0) of 1,
+2 or 4 bytes, with the size in ``awsize`` or ``arsize`` and the data on the
+byte lanes of the address. ``awcache``, ``arcache``, the prot and lock
+signals are 0.
+
+==== ============================================================
+ID   Use
+==== ============================================================
+0-3  reads: D-cache refills (not in this release)
+4-5  reads: I-cache fills (not in this release)
+6    reads: device reads of the primary context
+7    reads: device reads of the secondary contexts, in order
+0    writes: device writes of every context, in order
+==== ============================================================
+
+The primary's device read has the first claim on the read address channel.
+Up to four device reads and four device writes are outstanding. A read
+response of SLVERR or DECERR gives the load a precise load-access-fault trap
+(cause 5). A write response of SLVERR or DECERR sets the context's bit in
+``BUSERR``, records the address in ``BUSERR_ADDR`` and raises the bus-error
+local interrupt of that context while the bit is set.
+
+A device load is sent only when it is the oldest operation of its context,
+the context's store buffer holds no device or system-register store and every
+device write of the context has its response. Once ``arvalid`` is asserted for
+a device read, the read completes and its packet commits, even if an
+interrupt or halt arrives. Device stores of one context reach the bus in
+program order. Device accesses of different contexts are not ordered with
+each other, except through FENCE.
+
+AXI4 slave
+----------
+
+The slave gives the SoC's DMA access to both TCMs. It accepts INCR, WRAP and
+FIXED bursts of 1 to 256 beats, narrow transfers and any write strobe. Each
+64-bit beat is carried out as one or two 32-bit word accesses, and a word
+whose strobes are all zero is skipped. A partial-word write to either TCM is a
+read-modify-write of that word. Writes into the I-TCM recompute the valid bit
+stored beside each operation. Responses are OKAY. An address outside both TCM
+ranges answers DECERR, after all the W beats of a write burst have been taken.
+One read burst and one write burst are in progress at a time.
+
+The TCM banks serve the DMA after the core. In the D-TCM the order is the
+primary's load, the primary's store drain, secondary loads, DMA, then
+secondary store drains, with DMA given the bank over a secondary drain at least
+every other cycle that it waits. In the I-TCM DMA takes a bank in a cycle in
+which neither fetch port uses it.
+
+APB slave
+---------
+
+The APB slave reaches the system register block. An access to an unmapped
+offset, or a write to a read-only register, completes with ``pslverr``. The
+block may insert wait states with ``pready``, because core accesses to the
+system registers are served first. Byte strobes are honoured on writable
+registers.
+
+System registers
+----------------
+
+Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
+
+=========== ================= ====== ============ ===========================================================
+Offset      Name              Access Reset        Content
+=========== ================= ====== ============ ===========================================================
+0x0000      ``ID``            RO     0x444B0100   block identifier
+0x0004      ``PRIMARY``       RW     0            bits 1:0 primary-select register
+0x0008      ``BUSERR``        W1C    0            bit c: a device write of context c got an error response
+0x000C      ``BUSERR_ADDR``   RO     0            address of the last failed device write
+0x0010      ``CTX_STATE``     RO     see text     bits 4c+2:4c state of context c
+0x0014      ``RQ_COUNT``      RO     0            entries in the ready queue
+0x0100      ``CNT_CTRL``      RW     1            bit 0 counters enabled, bit 1 write 1 to clear all
+0x0108      ``CNT_CYCLE_LO``  RO     0            cycle counter, low word
+0x010C      ``CNT_CYCLE_HI``  RO     0            cycle counter, high word
+0x0110+4s   ``CNT_ISSUE[s]``  RO     0            operations issued on slot s
+0x0120+4c   ``CNT_RETPKT[c]`` RO     0            packets retired by context c
+0x0130+4c   ``CNT_RETOP[c]``  RO     0            operations retired by context c
+0x0140      ``CNT_PSTALL``    RO     0            cycles the primary had a packet but did not issue it
+0x1000+4n   ``INTC_CFG[n]``   RW     0            source n: bits 3:0 priority (0 off), bit 4 edge, bit 5
+                                                  enable, bits 9:8 target context
+0x1100      ``INTC_PEND_LO``  W1C    0            pending sources 31:0 (W1C clears edge sources)
+0x1104      ``INTC_PEND_HI``  W1C    0            pending sources 63:32
+0x1110+4c   ``INTC_THRESH[c]`` RW    0            bits 3:0 threshold of context c
+0x1120      ``INTC_LEVEL_LO`` RO     0            sampled source levels 31:0
+0x1124      ``INTC_LEVEL_HI`` RO     0            sampled source levels 63:32
+0x2000+256c ``DBG_CTRL[c]``   WO     0            bit 0 halt, bit 1 resume (bit 2 step, not in this release)
+0x2004+256c ``DBG_STATUS[c]`` RO     0            bit 0 halted, bits 6:4 state
+0x2008+256c ``DBG_PC[c]``     RW     0            PC of the context, writable while halted
+0x200C+256c ``DBG_CAUSE[c]``  RO     0            bit 0 halted on request, bit 1 halted at boot
+=========== ================= ====== ============ ===========================================================
+
+The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
+WFI and 4 halted. After reset context 0 is running, or halted when
+``boot_run`` is 0, and the other contexts are free. The counters wrap.
+
+Interrupt sources
+-----------------
+
+``irq_src`` is sampled every cycle. A level source is pending while its
+sampled level is 1. An edge source becomes pending on a rising edge and stays
+pending until its entry is taken or software clears it through
+``INTC_PEND_LO`` or ``INTC_PEND_HI``. For each context the controller presents
+the enabled pending source routed to it with the highest priority above the
+context's threshold and above its current level, the lowest source number
+winning among equal priorities. The latency from the cycle in which a source
+is sampled to the issue of the handler's first packet is at most 14 cycles on
+the primary and 20 on a sleeping secondary, with the handler in the I-TCM.
+
+Reset
+-----
+
+While ``rst_n`` is low every output valid and ready is 0, ``s_apb_pready`` is
+0, and no transfer is accepted on any port. The first transfer is accepted in
+the cycle after ``rst_n`` rises. Reset clears the caches' and predictors'
+state, the store buffers, the counters and every register above. TCM contents
+are not changed by reset.
+
+Requests that meet
+------------------
+
+======================================================== =========================================================
+Case                                                     Outcome
+======================================================== =========================================================
+Core store drain and DMA write to one D-TCM word         Both take effect in the order in which they reach the
+                                                         bank. A read-modify-write of either one that another
+                                                         writer overtakes is restarted, so no byte is lost
+Core load and DMA write to one D-TCM word                the load returns the old or the new word, never a mix
+DMA write to an I-TCM packet that is being fetched       the fetch returns the old or the new word of each lane.
+                                                         Software must not write code that a context can run
+Stores of two contexts to one address                    they reach memory in the order in which their store
+                                                         buffers drain, which is free
+Store of one context and load of another                 the load sees the store once it has drained
+APB and core access to one system register in one cycle  the core access is served first
+Debug halt and an interrupt for one context              the interrupt entry is taken first if it is due at the
+                                                         same boundary, and the halt stops at the handler
+LR.W reservation and a DMA or other-context store        the store clears the reservation, and SC.W fails
+======================================================== =========================================================
