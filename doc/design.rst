@@ -1,0 +1,304 @@
+Design
+======
+
+Dunkeld-DSP is a core complex in which four hardware contexts share one
+four-slot VLIW pipeline. One context holds the primary role and issues each of
+its packets whole, in the cycle its operands are ready. The other running
+contexts are secondaries. Their operations fill the slots that the primary
+leaves empty, possibly spread over several cycles, and the next secondary
+packet is seen only once all of the current one has issued. The merging of
+secondary operations into the primary's empty slots follows "A VLIW Processor
+Using Both Thread-level and Instruction-level Parallelism" (Shimajiri and
+Yoshida, sections 3 and 4.5). The create, join and exit operations, the ready
+queue and the sleeping joiners follow the thread scheduler of "A proposal of
+a processor for multi-threading using interleaving threads mechanism"
+(Kobayashi et al., section 3.3).
+
+The complex has one clock and one synchronous reset. Every module carries the
+prefix ``dkd_`` and the top is ``dkd_top``.
+
+Units
+-----
+
+================= ============================================================ ===================================================
+Unit              Modules                                                      Job
+================= ============================================================ ===================================================
+Fetch             ``dkd_fetch``, ``dkd_fetch_port``, ``dkd_itcm``,              two fetch ports, I-TCM, prediction, packet
+                  ``dkd_bpred``, ``dkd_ras``, ``dkd_pktbuf``, ``dkd_decode``    buffers, decode
+Merge and issue   ``dkd_merge``, ``dkd_scoreboard``, ``dkd_arb``                per-slot arbitration, hazards
+Pipeline          ``dkd_pipe``, ``dkd_opcap``, ``dkd_bypass``, ``dkd_trap``     RD to WB, operand capture, bypass, commit, flush,
+                                                                               traps
+Register files    ``dkd_regbank``, ``dkd_accbank``                              per-context registers and accumulators
+Execution         ``dkd_alu``, ``dkd_mac``, ``dkd_div``, ``dkd_bru``            two ALUs, the MAC, the shared divider, branches
+Control           ``dkd_csr``, ``dkd_sched``, ``dkd_intc``, ``dkd_debug``       CSRs, context states, interrupts, halt and resume
+Load/store        ``dkd_lsu``, ``dkd_dtcm``, ``dkd_stbuf``                      D-TCM banks, store buffers, device path, LR/SC
+Bus interface     ``dkd_axi_master``, ``dkd_axi_slave``, ``dkd_apb_regs``,      AXI4 master, AXI4 TCM slave, system registers,
+                  ``dkd_counters``                                             counters
+Primitives        ``dkd_ram_sp``, ``dkd_fifo``                                  RAM wrapper, FIFO
+================= ============================================================ ===================================================
+
+Pipeline
+--------
+
+============ ===========================================================================
+Stage        Work
+============ ===========================================================================
+F1           fetch-port arbitration, I-TCM address, predictor lookup, next fetch PC
+F2           I-TCM data, predecode
+PB           decode, write the context's packet buffer
+MG           hazard check, primary issue, per-slot arbitration among secondaries
+RD           register read with write-through, operand capture for split packets
+EX1          ALUs, branch resolution, load/store address and bank request, MAC partial
+             products, divider start
+EX2          MAC accumulate, D-TCM data and alignment, store buffer entry, CSR read
+WB           commit, register and accumulator writes, traps, retire events
+============ ===========================================================================
+
+Nothing stalls after MG. An operation issued in cycle t is in RD at t+1, EX1
+at t+2, EX2 at t+3 and WB at t+4, so a packet that issues in one cycle commits
+in one cycle. Operations leave the pipeline early only when a flush kills
+them.
+
+=============================================== ==================================
+Producer                                        Earliest consumer issue
+=============================================== ==================================
+ALU result                                      t+1
+multiply, MAC result to a register, D-TCM load  t+2
+accumulator, into the next MAC                  t+1
+divide                                          after the result is written
+CSR read                                        after the packet commits
+=============================================== ==================================
+
+The ALU result is forwarded from the EX2 stage register into the EX1 operand
+multiplexer, and MAC and load results from the WB stage register. RD reads the
+bank with write-through of the write in WB, so a consumer issued three cycles
+after its producer reads the new value from RD.
+
+Merge and issue
+---------------
+
+The merge unit looks at the head packet of every running context in MG.
+
+The primary's packet issues whole when every register it reads or writes is
+free of pending long-latency writes, its serializing rules are met, its
+context has a free store-buffer entry for a store and the divider's per-context
+result register for a divide, and no interrupt or halt is waiting for its next
+packet boundary. Each operation issues on the slot of its own position. This
+decision is a function of the primary's own head packet, scoreboard and events
+only. No signal derived from a secondary reaches it.
+
+Each slot that the primary leaves free is offered to the secondaries. An ALU
+operation can issue on slot 0 or slot 1, a MAC-kind operation only on slot 2
+and an LS/branch operation only on slot 3. A secondary packet can start to
+issue only when the register operands of all its operations are ready. In its
+first issue cycle all of its source registers are read into its context's
+capture registers, and operations that issue later take the captured values,
+so no operation sees a write of its own packet. A context with a partly
+issued packet keeps its claim until the last operation issues.
+
+Each slot is arbitrated by effective priority, which is the thread's 4-bit base
+priority plus the number of cycles in which its ready operation lost that slot
+while the slot was free to secondaries. Equal effective priorities are served
+round-robin. The count clears when the operation issues.
+
+The scoreboard of each context holds the destinations of loads and MAC-unit
+results in RD, of divides until their result is written, and of a load that
+waits at WB. A packet that reads or writes one of them waits. ALU results never
+cause a wait.
+
+Register files and bypass
+-------------------------
+
+Each context has a bank of 31 writable 32-bit registers with eight read ports
+and four write ports, and four 40-bit accumulators. Read ports 2k and 2k+1 and
+write port k belong to the operation at packet position k, whichever ALU slot
+it issued on, so no packet needs two writes through one port. Results of a
+split packet that reach WB before its last operation wait in the context's
+hold registers and are written together with the last one. The bypass network
+matches on context and register, takes the youngest result from EX2, WB and
+the hold registers of older packets, and never forwards a result to a later
+operation of its own packet.
+
+Accumulators are read only by the slot-2 operation, in EX2, with the
+accumulator result in WB forwarded to it. Consecutive MACs into one
+accumulator therefore issue on consecutive cycles.
+
+Execution
+---------
+
+The two ALUs finish in EX1. The MAC forms two 16x16 products, or the partial
+products of a 32x32 multiply, in EX1 and adds and accumulates in EX2. The
+branch unit resolves in EX1. A mispredicted branch kills the younger packets of
+its context and redirects its fetch in the same cycle.
+
+The divider is shared by all contexts and takes a fixed number of cycles of
+divider time. A divide does not hold up its packet. Its destination stays in
+the scoreboard until the result is written, and a finished result waits in the
+owner's result register until write port 2 of the owner's bank is idle. A
+divide carries its packet's sequence number and is dropped if the packet does
+not commit. A divide of the primary starts at once. A secondary divide that it
+displaces keeps its partial quotient and remainder and resumes when the
+divider is free of primary divides.
+
+Commit, flush and traps
+-----------------------
+
+A packet commits in WB when every one of its operations has reached WB without
+a fault. A packet that cannot execute (an illegal packet or a fetch fault)
+reaches WB as a single trap operation in slot 3. Only the slot-3 operation can
+fault after issue. A packet that faults writes nothing, and the trap is taken
+with the packet's address in ``mepc``.
+
+Each packet of a context carries a sequence number. A flush kills either every
+uncommitted operation of the context (traps, interrupts, halts) or every
+operation younger than a given packet (mispredicts, loads that wait at WB). It
+also removes the killed packets' store-buffer entries and divides, empties the
+packet buffer and redirects fetch.
+
+A load that cannot finish in EX2 (a secondary load that lost its bank, a load
+that partly overlaps a buffered store, a device or system-register load, SC.W
+and FENCE) keeps its packet at WB while the younger packets are flushed and
+refetched. The packet commits when the operation completes. A device read
+becomes irrevocable in the first cycle its address is presented on AXI, and
+SC.W from the cycle it writes, so an interrupt waits for them.
+
+Interrupts and halts are taken at packet boundaries. A secondary with a partly
+issued packet finishes that packet first. The entry flushes every uncommitted
+packet of the context and ``mepc`` holds the oldest of them.
+
+Timing isolation
+----------------
+
+The primary retires every packet on the same cycle whatever the secondaries,
+the DMA port and the debug port do, provided it runs from the I-TCM and D-TCM.
+No arbiter gives anything precedence over the primary, and no state that
+decides the primary's timing is written by a secondary.
+
+======================= ==================================================================
+Shared resource         Rule
+======================= ==================================================================
+Slots                   The primary takes its valid slots first.
+Registers, bypass       Private to each context.
+Fetch                   Port P serves only the primary and wins every I-TCM bank conflict.
+Branch predictor        Separate halves for port P and port S.
+Divider                 A primary divide starts at once, a secondary divide is parked.
+D-TCM banks             The primary's load, then the primary's drain, then secondary
+                        loads, DMA and secondary drains.
+AXI read IDs            One read ID is reserved for the primary's device reads.
+Write ports             A late divide result of context c uses only bank c.
+======================= ==================================================================
+
+A primary that reads devices or system registers depends on the bus, and its
+timing is then only as stable as the bus.
+
+Load/store
+----------
+
+Slot 3 is the only memory slot. The address is formed and decoded in EX1, and
+a D-TCM load requests its bank there so that the data arrives in EX2.
+
+The D-TCM is four banks interleaved on word address, each 32 KB of 32-bit
+words with seven spare bits per word. The RAM has no write mask, so every
+sub-word write, from a store or from DMA, is a read-modify-write. When a
+higher-priority access takes the bank between the read and the write, the
+read-modify-write keeps its read word and writes in the next cycle the bank is
+free to it. It starts again from its read only if another writer wrote the same
+word in between.
+
+Each context has a four-entry store buffer. A store issues only when its
+context has a free entry. It enters the buffer in EX2 as an uncommitted entry,
+becomes drainable when its packet commits and is removed by a flush. The
+buffer drains in order. A younger load of the same context takes its data from
+the youngest overlapping entry when that entry covers every byte of the load,
+and waits at WB when entries overlap it only in part. Stores become visible to
+other contexts when they drain.
+
+Device stores leave through the AXI master in order. A device or
+system-register load is sent only from WB, when the context's buffer holds no
+device or system-register store and every device write of the context has its
+response. FENCE completes at WB under the same condition and with an empty
+store buffer.
+
+LR.W sets a reservation of its context on a 16-byte granule. A drain of
+another context or a DMA write to that granule clears it, as does every SC.W of
+the context. SC.W runs from WB when its packet is the oldest of the context,
+waits for an empty store buffer, and then checks and writes in one bank
+access.
+
+Fetch
+-----
+
+Port P fetches for the primary and port S for one secondary per cycle,
+round-robin. Both ports read the I-TCM, which has two banks interleaved on
+packet address, each with four operation lanes. Sequential primary code uses
+each bank at most every other cycle. Port P wins every bank conflict, and the
+DMA port takes a bank only in a cycle in which neither fetch port uses it.
+
+The predictor has two equal halves, one for each port, each a 1K-entry gshare
+table and a 128-entry BTB in flops, so the lookup and the next-PC choice fit
+in F1 and a predicted-taken packet costs no bubble. Each context keeps its own
+global history and eight-entry return stack, repaired on a redirect. An update
+goes to the half that made the prediction.
+
+Each context has a four-packet buffer, written in PB after decode. A
+secondary has prefetched packets in it, but the merge unit sees only the head.
+
+Thread scheduler
+----------------
+
+A context is free, running, sleeping in a join, waiting in WFI, or halted.
+After reset context 0 is the primary and runs from ``boot_addr`` when
+``boot_run`` is 1. Otherwise it is halted so that the host can load the TCMs
+through the AXI slave and resume it over APB. The primary-select register can
+be written from any context through the ``primary`` CSR and from APB, and the
+change takes effect in the next cycle. If the named context is not running,
+every slot is free to the secondaries.
+
+Create, join and exit, the 16-entry ready queue and the join table are not in
+this release, and the thread operations raise an illegal-instruction trap.
+Their rules are fixed here so that software and the reference model can rely
+on them:
+
+* Create returns a nonzero thread identifier, or zero when the ready queue is
+  full, and never waits for a free queue entry.
+* Join sleeps while its target is queued or holds a context in any state
+  (running, sleeping in a join, waiting in WFI or halted), and completes at
+  once only for an identifier that has exited or was never issued.
+* Create and exit first wait until the caller's store buffer is empty and its
+  device writes are answered.
+* When the ready queue is not empty, no context is free and no context other
+  than the primary runs, the joiners of queued threads get the scheduler
+  local interrupt.
+
+Interrupts
+----------
+
+The controller samples its 64 sources every cycle. Resolution is pipelined and
+is the same for all four contexts, so one context's sources never delay
+another's. A context sleeping in WFI wakes when an interrupt for it becomes
+pending. If the interrupt can be taken, the entry is made directly, because
+nothing of the context is in flight. Vectors are four packets apart, so the
+handler's first packet need not hold a jump.
+
+Debug
+-----
+
+Each context can be halted and resumed over APB. A halt is taken at a packet
+boundary like an interrupt, and the context's PC is then the oldest packet that
+had not committed. A PC written while halted is where the context resumes.
+Packet step, breakpoints, watchpoints and register and memory access are not in
+this release.
+
+RAMs
+----
+
+Every array over 4,096 bits is a ``dkd_ram_sp`` instance that maps to an ASAP7
+fakeram macro, one port with no write mask. Smaller arrays are flops.
+
+======== ================================================= ================
+Array    Organisation                                      Macros
+======== ================================================= ================
+I-TCM    two banks of four operation lanes, each word an   8 of 2048x39
+         operation, its valid bit and six spare bits
+D-TCM    four banks of 8192 words                          16 of 2048x39
+======== ================================================= ================
