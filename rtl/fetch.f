@@ -1,0 +1,8 @@
+rtl/fetch/dkd_decode.v
+rtl/fetch/dkd_pktdec.v
+rtl/fetch/dkd_bpred.v
+rtl/fetch/dkd_ras.v
+rtl/fetch/dkd_pktbuf.v
+rtl/fetch/dkd_itcm.v
+rtl/fetch/dkd_fetch_port.v
+rtl/fetch/dkd_fetch.v

@@ -1,0 +1,414 @@
+`include "dkd_defs.vh"
+
+module dkd_fetch (
+    input wire clk,
+    input wire rst_n,
+
+    // head packets to the merge
+    output wire [                      `DKD_NCTX-1:0] fe_head_valid,
+    output wire [                   `DKD_NCTX*32-1:0] fe_head_pc,
+    output wire [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop,
+    output wire [                      `DKD_NCTX-1:0] fe_head_pred_taken,
+    output wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc,
+    output wire [          `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info,
+    input  wire [                      `DKD_NCTX-1:0] mg_head_pop,
+
+    // control
+    input wire [   `DKD_NCTX-1:0] fe_redirect_valid,
+    input wire [`DKD_NCTX*32-1:0] fe_redirect_pc,
+    input wire [   `DKD_NCTX-1:0] ctx_fetch_en,
+    input wire [  `DKD_CTX_W-1:0] primary_ctx,
+    input wire                    primary_valid,
+
+    // resolved branches
+    input wire                   bp_upd_valid,
+    input wire [ `DKD_CTX_W-1:0] bp_upd_ctx,
+    // packet pcs are aligned, and a misaligned target traps before it is fetched
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [           31:0] bp_upd_pc,
+    input wire                   bp_upd_taken,
+    input wire [           31:0] bp_upd_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   bp_upd_is_call,
+    input wire                   bp_upd_is_ret,
+    input wire                   bp_upd_is_cond,
+    input wire                   bp_upd_mispredict,
+    // the top info bits are spare
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`DKD_PRED_W-1:0] bp_upd_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // i-tcm dma port
+    input  wire                    itcm_dma_req,
+    output wire                    itcm_dma_gnt,
+    input  wire                    itcm_dma_we,
+    input  wire [`DKD_ITCM_AW-1:2] itcm_dma_addr,
+    input  wire [            31:0] itcm_dma_wdata,
+    input  wire [             3:0] itcm_dma_wstrb,
+    output wire                    itcm_dma_rvalid,
+    output wire [            31:0] itcm_dma_rdata
+);
+
+  localparam integer C = `DKD_NCTX;
+  localparam integer S = `DKD_NSLOT;
+  localparam integer U = `DKD_UOP_W;
+  localparam integer PktAw = 28;
+  localparam integer HistW = 10;
+  localparam integer BtbIdxW = 7;
+  localparam integer PtrW = 3;
+  localparam integer BufDepth = 4;
+  localparam integer CountW = 3;
+  localparam integer InfoHistLsb = 1;
+  localparam integer InfoPtrLsb = InfoHistLsb + HistW;
+
+  // buffer record: pc, uops, taken, predicted pc, info
+  localparam integer RecUopLsb = 32;
+  localparam integer RecTaken = RecUopLsb + S * U;
+  localparam integer RecPredLsb = RecTaken + 1;
+  localparam integer RecInfoLsb = RecPredLsb + 32;
+  localparam integer RecW = RecInfoLsb + `DKD_PRED_W;
+
+  localparam [31:0] ItcmBase = `DKD_ITCM_BASE;
+  localparam [31-`DKD_ITCM_AW:0] ItcmTag = ItcmBase[31:`DKD_ITCM_AW];
+  localparam [31:0] BufDepthWord = BufDepth;
+  localparam [CountW-1:0] BufFull = BufDepthWord[CountW-1:0];
+
+  // per-context fetch state
+  reg  [           31:0] pc_reg             [0:C-1];
+  reg  [      HistW-1:0] hist_reg           [0:C-1];
+  reg  [          C-1:0] fault_stop_reg;
+  reg  [          C-1:0] fresh_reg;
+  reg  [ `DKD_CTX_W-1:0] s_last_reg;
+
+  wire [          C-1:0] outside;
+  wire [          C-1:0] bank;
+  wire [          C-1:0] can_fetch;
+  wire [   C*CountW-1:0] buf_count;
+  wire [  C*PktAw-1:0] ras_addr;
+  wire [   C*PtrW-1:0] ras_ptr;
+
+  // port outputs
+  wire [           31:0] p_next_pc;
+  wire [      HistW-1:0] p_hist_next;
+  wire                   p_ras_push;
+  wire                   p_ras_pop;
+  wire [      PktAw-1:0] p_ras_push_addr;
+  wire                   p_f2_busy;
+  wire [ `DKD_CTX_W-1:0] p_f2_ctx;
+  wire                   p_pb_busy;
+  wire [ `DKD_CTX_W-1:0] p_pb_ctx;
+  wire                   p_pb_push;
+  wire [       RecW-1:0] p_pb_record;
+  wire                   p_pb_fix;
+  wire [           31:0] p_pb_fix_pc;
+  wire [      HistW-1:0] p_pb_fix_hist;
+  wire [       PtrW-1:0] p_pb_fix_ptr;
+
+  wire [           31:0] s_next_pc;
+  wire [      HistW-1:0] s_hist_next;
+  wire                   s_ras_push;
+  wire                   s_ras_pop;
+  wire [      PktAw-1:0] s_ras_push_addr;
+  wire                   s_f2_busy;
+  wire [ `DKD_CTX_W-1:0] s_f2_ctx;
+  wire                   s_pb_busy;
+  wire [ `DKD_CTX_W-1:0] s_pb_ctx;
+  wire                   s_pb_push;
+  wire [       RecW-1:0] s_pb_record;
+  wire                   s_pb_fix;
+  wire [           31:0] s_pb_fix_pc;
+  wire [      HistW-1:0] s_pb_fix_hist;
+  wire [       PtrW-1:0] s_pb_fix_ptr;
+
+  wire [         4*33-1:0] p_rdata;
+  wire [         4*33-1:0] s_rdata;
+  // port s never asks for a bank that port p holds, the checker watches the grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   s_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // kills
+  wire [          C-1:0] fix;
+  wire [          C-1:0] kill_young = fe_redirect_valid | fix;
+
+  // resolved branch fields
+  wire [      HistW-1:0] upd_hist = bp_upd_info[InfoHistLsb+:HistW];
+  wire [       PtrW-1:0] upd_ptr = bp_upd_info[InfoPtrLsb+:PtrW];
+  wire                   upd_half = bp_upd_info[0];
+  wire [      HistW-1:0] repair_hist = bp_upd_is_cond ? {upd_hist[HistW-2:0], bp_upd_taken} : upd_hist;
+  wire [      PktAw-1:0] upd_addr = bp_upd_pc[31:4];
+  wire [      PktAw-1:0] upd_link = upd_addr + 1'b1;
+
+  // per-context status and credit
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < C; ctx = ctx + 1) begin : g_status
+      wire [2:0] inflight = {2'd0, p_f2_busy & (p_f2_ctx == ctx)} + {2'd0, s_f2_busy & (s_f2_ctx == ctx)} +
+          {2'd0, p_pb_busy & (p_pb_ctx == ctx)} + {2'd0, s_pb_busy & (s_pb_ctx == ctx)};
+      wire [CountW:0] used = {1'b0, buf_count[ctx*CountW+:CountW]} + {1'b0, inflight};
+
+      assign outside[ctx] = (pc_reg[ctx][31:`DKD_ITCM_AW] != ItcmTag);
+      assign bank[ctx] = pc_reg[ctx][4];
+      assign can_fetch[ctx] = ctx_fetch_en[ctx] & ~fault_stop_reg[ctx] & (used < {1'b0, BufFull});
+      assign fix[ctx] = (p_pb_fix & (p_pb_ctx == ctx)) | (s_pb_fix & (s_pb_ctx == ctx));
+    end
+  endgenerate
+
+  // port p serves the primary alone
+  wire [`DKD_CTX_W-1:0] p_ctx = primary_ctx;
+  wire                   p_fire = primary_valid & can_fetch[p_ctx];
+  wire                   p_itcm = p_fire & ~outside[p_ctx];
+
+  // port s, round robin over the others, a freshly redirected context first
+  reg  [         C-1:0] s_cand;
+  reg  [         C-1:0] s_pick;
+  reg                   s_fire;
+  reg  [`DKD_CTX_W-1:0] s_ctx;
+  reg  [`DKD_CTX_W-1:0] s_index;
+  integer               cand;
+  integer               offset;
+
+  always @(*) begin
+    for (cand = 0; cand < C; cand = cand + 1) begin
+      s_cand[cand] = can_fetch[cand] & ~(primary_valid & (p_ctx == cand[`DKD_CTX_W-1:0])) &
+          (outside[cand] | ~p_itcm | (bank[cand] != bank[p_ctx]));
+    end
+    s_pick = (|(s_cand & fresh_reg)) ? (s_cand & fresh_reg) : s_cand;
+    s_fire = 1'b0;
+    s_ctx = s_last_reg;
+    for (offset = 1; offset <= C; offset = offset + 1) begin
+      s_index = s_last_reg + offset[`DKD_CTX_W-1:0];
+      if (!s_fire && s_pick[s_index]) begin
+        s_fire = 1'b1;
+        s_ctx  = s_index;
+      end
+    end
+  end
+
+  wire s_itcm = s_fire & ~outside[s_ctx];
+
+  // per-context fetch state update
+  generate
+    for (ctx = 0; ctx < C; ctx = ctx + 1) begin : g_state
+      wire p_here = p_fire & (p_ctx == ctx);
+      wire s_here = s_fire & (s_ctx == ctx);
+      wire repair = bp_upd_valid & bp_upd_mispredict & (bp_upd_ctx == ctx);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pc_reg[ctx] <= 32'd0;
+        end else if (fe_redirect_valid[ctx]) begin
+          pc_reg[ctx] <= fe_redirect_pc[ctx*32+:32];
+        end else if (fix[ctx]) begin
+          pc_reg[ctx] <= p_pb_fix & (p_pb_ctx == ctx) ? p_pb_fix_pc : s_pb_fix_pc;
+        end else if (p_here) begin
+          pc_reg[ctx] <= p_next_pc;
+        end else if (s_here) begin
+          pc_reg[ctx] <= s_next_pc;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hist_reg[ctx] <= {HistW{1'b0}};
+        end else if (repair) begin
+          hist_reg[ctx] <= repair_hist;
+        end else if (fe_redirect_valid[ctx]) begin
+          hist_reg[ctx] <= hist_reg[ctx];
+        end else if (fix[ctx]) begin
+          hist_reg[ctx] <= p_pb_fix & (p_pb_ctx == ctx) ? p_pb_fix_hist : s_pb_fix_hist;
+        end else if (p_here) begin
+          hist_reg[ctx] <= p_hist_next;
+        end else if (s_here) begin
+          hist_reg[ctx] <= s_hist_next;
+        end
+      end
+
+      // a fault packet ends fetch until the trap redirects
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fault_stop_reg[ctx] <= 1'b0;
+          fresh_reg[ctx] <= 1'b0;
+        end else if (kill_young[ctx]) begin
+          fault_stop_reg[ctx] <= 1'b0;
+          fresh_reg[ctx] <= fe_redirect_valid[ctx];
+        end else if (p_here | s_here) begin
+          fault_stop_reg[ctx] <= outside[ctx];
+          fresh_reg[ctx] <= 1'b0;
+        end
+      end
+
+      wire fix_p = p_pb_fix & (p_pb_ctx == ctx);
+
+      dkd_ras #(
+          .PKT_AW(PktAw),
+          .PTR_W (PtrW)
+      ) u_ras (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .push       (~kill_young[ctx] & ((p_here & p_ras_push) | (s_here & s_ras_push))),
+          .pop        (~kill_young[ctx] & ((p_here & p_ras_pop) | (s_here & s_ras_pop))),
+          .push_addr  (p_here ? p_ras_push_addr : s_ras_push_addr),
+          .repair     (repair | (fix[ctx] & ~fe_redirect_valid[ctx])),
+          .repair_ptr (repair ? upd_ptr : fix_p ? p_pb_fix_ptr : s_pb_fix_ptr),
+          .repair_push(repair & bp_upd_is_call),
+          .repair_pop (repair & bp_upd_is_ret),
+          .repair_addr(upd_link),
+          .top_addr   (ras_addr[ctx*PktAw+:PktAw]),
+          .top_ptr    (ras_ptr[ctx*PtrW+:PtrW])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_last_reg <= {`DKD_CTX_W{1'b0}};
+    end else if (s_fire) begin
+      s_last_reg <= s_ctx;
+    end
+  end
+
+  // i-tcm
+  dkd_itcm u_itcm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .p_req          (p_itcm),
+      .p_addr         (pc_reg[p_ctx][`DKD_ITCM_AW-1:4]),
+      .p_rdata        (p_rdata),
+      .s_req          (s_itcm),
+      .s_addr         (pc_reg[s_ctx][`DKD_ITCM_AW-1:4]),
+      .s_gnt          (s_gnt),
+      .s_rdata        (s_rdata),
+      .itcm_dma_req   (itcm_dma_req),
+      .itcm_dma_gnt   (itcm_dma_gnt),
+      .itcm_dma_we    (itcm_dma_we),
+      .itcm_dma_addr  (itcm_dma_addr),
+      .itcm_dma_wdata (itcm_dma_wdata),
+      .itcm_dma_wstrb (itcm_dma_wstrb),
+      .itcm_dma_rvalid(itcm_dma_rvalid),
+      .itcm_dma_rdata (itcm_dma_rdata)
+  );
+
+  // fetch ports
+  dkd_fetch_port #(
+      .HALF     (0),
+      .PKT_AW   (PktAw),
+      .HIST_W   (HistW),
+      .BTB_IDX_W(BtbIdxW),
+      .PTR_W    (PtrW),
+      .REC_W    (RecW)
+  ) u_port_p (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .f1_valid        (p_fire),
+      .f1_ctx          (p_ctx),
+      .f1_pc           (pc_reg[p_ctx]),
+      .f1_fault        (outside[p_ctx]),
+      .f1_hist         (hist_reg[p_ctx]),
+      .f1_ras_addr     (ras_addr[p_ctx*PktAw+:PktAw]),
+      .f1_ras_ptr      (ras_ptr[p_ctx*PtrW+:PtrW]),
+      .f1_next_pc      (p_next_pc),
+      .f1_hist_next    (p_hist_next),
+      .f1_ras_push     (p_ras_push),
+      .f1_ras_pop      (p_ras_pop),
+      .f1_ras_push_addr(p_ras_push_addr),
+      .f2_rdata        (p_rdata),
+      .kill_young      (kill_young),
+      .kill_all        (fe_redirect_valid),
+      .upd_valid       (bp_upd_valid & ~upd_half),
+      .upd_addr        (upd_addr),
+      .upd_hist        (upd_hist),
+      .upd_taken       (bp_upd_taken),
+      .upd_target      (bp_upd_target[31:4]),
+      .upd_is_cond     (bp_upd_is_cond),
+      .upd_is_call     (bp_upd_is_call),
+      .upd_is_ret      (bp_upd_is_ret),
+      .f2_busy         (p_f2_busy),
+      .f2_ctx          (p_f2_ctx),
+      .pb_busy         (p_pb_busy),
+      .pb_ctx          (p_pb_ctx),
+      .pb_push         (p_pb_push),
+      .pb_record       (p_pb_record),
+      .pb_fix          (p_pb_fix),
+      .pb_fix_pc       (p_pb_fix_pc),
+      .pb_fix_hist     (p_pb_fix_hist),
+      .pb_fix_ptr      (p_pb_fix_ptr)
+  );
+
+  dkd_fetch_port #(
+      .HALF     (1),
+      .PKT_AW   (PktAw),
+      .HIST_W   (HistW),
+      .BTB_IDX_W(BtbIdxW),
+      .PTR_W    (PtrW),
+      .REC_W    (RecW)
+  ) u_port_s (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .f1_valid        (s_fire),
+      .f1_ctx          (s_ctx),
+      .f1_pc           (pc_reg[s_ctx]),
+      .f1_fault        (outside[s_ctx]),
+      .f1_hist         (hist_reg[s_ctx]),
+      .f1_ras_addr     (ras_addr[s_ctx*PktAw+:PktAw]),
+      .f1_ras_ptr      (ras_ptr[s_ctx*PtrW+:PtrW]),
+      .f1_next_pc      (s_next_pc),
+      .f1_hist_next    (s_hist_next),
+      .f1_ras_push     (s_ras_push),
+      .f1_ras_pop      (s_ras_pop),
+      .f1_ras_push_addr(s_ras_push_addr),
+      .f2_rdata        (s_rdata),
+      .kill_young      (kill_young),
+      .kill_all        (fe_redirect_valid),
+      .upd_valid       (bp_upd_valid & upd_half),
+      .upd_addr        (upd_addr),
+      .upd_hist        (upd_hist),
+      .upd_taken       (bp_upd_taken),
+      .upd_target      (bp_upd_target[31:4]),
+      .upd_is_cond     (bp_upd_is_cond),
+      .upd_is_call     (bp_upd_is_call),
+      .upd_is_ret      (bp_upd_is_ret),
+      .f2_busy         (s_f2_busy),
+      .f2_ctx          (s_f2_ctx),
+      .pb_busy         (s_pb_busy),
+      .pb_ctx          (s_pb_ctx),
+      .pb_push         (s_pb_push),
+      .pb_record       (s_pb_record),
+      .pb_fix          (s_pb_fix),
+      .pb_fix_pc       (s_pb_fix_pc),
+      .pb_fix_hist     (s_pb_fix_hist),
+      .pb_fix_ptr      (s_pb_fix_ptr)
+  );
+
+  // packet buffers
+  generate
+    for (ctx = 0; ctx < C; ctx = ctx + 1) begin : g_buf
+      wire            push_p = p_pb_push & (p_pb_ctx == ctx);
+      wire            push_s = s_pb_push & (s_pb_ctx == ctx);
+      wire [RecW-1:0] head;
+
+      dkd_pktbuf #(
+          .WIDTH  (RecW),
+          .DEPTH  (BufDepth),
+          .COUNT_W(CountW)
+      ) u_pktbuf (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (fe_redirect_valid[ctx]),
+          .push      (push_p | push_s),
+          .push_data (push_p ? p_pb_record : s_pb_record),
+          .pop       (mg_head_pop[ctx]),
+          .head_valid(fe_head_valid[ctx]),
+          .head_data (head),
+          .count     (buf_count[ctx*CountW+:CountW])
+      );
+
+      assign fe_head_pc[ctx*32+:32] = head[31:0];
+      assign fe_head_uop[ctx*S*U+:S*U] = head[RecUopLsb+:S*U];
+      assign fe_head_pred_taken[ctx] = head[RecTaken];
+      assign fe_head_pred_pc[ctx*32+:32] = head[RecPredLsb+:32];
+      assign fe_head_pred_info[ctx*`DKD_PRED_W+:`DKD_PRED_W] = head[RecInfoLsb+:`DKD_PRED_W];
+    end
+  endgenerate
+
+endmodule
