@@ -1,0 +1,4 @@
+rtl/common/dkd_arb.v
+rtl/issue/dkd_scoreboard.v
+rtl/issue/dkd_merge.v
+dv/unit/merge/tb_merge.sv

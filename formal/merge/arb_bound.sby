@@ -1,0 +1,34 @@
+[tasks]
+single
+dual
+reach_single
+reach_dual
+
+[options]
+single: mode prove
+dual: mode prove
+reach_single: mode cover
+reach_single: depth 40
+reach_dual: mode cover
+reach_dual: depth 40
+
+[engines]
+single: abc pdr
+dual: abc pdr
+reach_single: smtbmc boolector
+reach_dual: smtbmc boolector
+
+[script]
+reach_single: read -formal -DDKD_ARB_COVER dkd_arb.v dkd_arb_prove.sv
+reach_dual: read -formal -DDKD_ARB_COVER dkd_arb.v dkd_arb_prove.sv
+single: read -formal dkd_arb.v dkd_arb_prove.sv
+dual: read -formal dkd_arb.v dkd_arb_prove.sv
+single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
+reach_single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
+dual: chparam -set NREQ 8 -set NGNT 2 dkd_arb_prove
+reach_dual: chparam -set NREQ 8 -set NGNT 2 dkd_arb_prove
+prep -top dkd_arb_prove
+
+[files]
+../../rtl/common/dkd_arb.v
+dkd_arb_prove.sv
