@@ -1,0 +1,328 @@
+`include "dkd_defs.vh"
+
+module dkd_div (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            start_valid,
+    input  wire [          `DKD_CTX_W-1:0] start_ctx,
+    input  wire [          `DKD_SEQ_W-1:0] start_seq,
+    input  wire [           `DKD_OP_W-1:0] start_op,
+    input  wire [           `DKD_XLEN-1:0] start_a,
+    input  wire [           `DKD_XLEN-1:0] start_b,
+    input  wire [                     4:0] start_rd,
+    input  wire                            start_primary,
+    input  wire [           `DKD_NCTX-1:0] fl_kill_all,
+    input  wire [           `DKD_NCTX-1:0] fl_kill_young,
+    input  wire [`DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq,
+    input  wire [           `DKD_NCTX-1:0] cm_valid,
+    input  wire [`DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
+    output wire [           `DKD_NCTX-1:0] res_valid,
+    output wire [ `DKD_NCTX*`DKD_XLEN-1:0] res_data,
+    output wire [         `DKD_NCTX*5-1:0] res_rd,
+    input  wire [           `DKD_NCTX-1:0] res_ack,
+    output wire [           `DKD_NCTX-1:0] div_busy
+);
+
+  localparam integer NCtx = `DKD_NCTX;
+  localparam integer XLen = `DKD_XLEN;
+  localparam integer SeqW = `DKD_SEQ_W;
+  localparam integer RdW = 5;
+  localparam integer WideW = XLen + 4;
+  localparam integer DivSteps = XLen / 2;
+  localparam [31:0] LastStepWord = DivSteps - 1;
+  localparam [3:0] LastStep = LastStepWord[3:0];
+
+  // start to result cycles of an undisturbed divide, checked by the bound checker
+  /* verilator lint_off UNUSEDPARAM */
+  localparam integer DivLat = DivSteps + 2;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam [SeqW-1:0] YoungWindow = 4'd8;
+
+  localparam [1:0] StIdle = 2'd0;
+  localparam [1:0] StIter = 2'd1;
+  localparam [1:0] StFix = 2'd2;
+  localparam [1:0] StDone = 2'd3;
+
+  // seq is younger than ref when seq - ref mod 16 is in 1..8
+  function automatic younger(input [SeqW-1:0] seq, input [SeqW-1:0] ref_seq);
+    reg [SeqW-1:0] distance;
+    begin
+      distance = seq - ref_seq;
+      younger  = (distance != {SeqW{1'b0}}) & (distance <= YoungWindow);
+    end
+  endfunction
+
+  // per-context state, flattened for the shared datapath
+  wire [NCtx-1:0] iter;
+  wire [NCtx-1:0] fixing;
+  wire [NCtx-1:0] pri_all;
+  wire [NCtx-1:0] last_step;
+  wire [NCtx-1:0] kill;
+  wire [NCtx*XLen-1:0] rem_all;
+  wire [NCtx*XLen-1:0] quo_all;
+  wire [NCtx*XLen-1:0] dvs_all;
+  wire [NCtx-1:0] rem_op_all;
+  wire [NCtx-1:0] q_neg_all;
+  wire [NCtx-1:0] r_neg_all;
+
+  // start operands
+  wire [SeqW-1:0] start_fl_seq = fl_seq[start_ctx*SeqW+:SeqW];
+  wire start_killed = fl_kill_all[start_ctx] | (fl_kill_young[start_ctx] & younger(
+      start_seq, start_fl_seq
+  ));
+  wire start_go = start_valid & ~start_killed;
+  wire [NCtx-1:0] start_hot = {{(NCtx - 1) {1'b0}}, 1'b1} << start_ctx;
+  wire start_signed = (start_op == `DKD_DIV_DIV) | (start_op == `DKD_DIV_REM);
+  wire start_rem = (start_op == `DKD_DIV_REM) | (start_op == `DKD_DIV_REMU);
+  wire a_neg = start_signed & start_a[XLen-1];
+  wire b_neg = start_signed & start_b[XLen-1];
+  wire [XLen-1:0] a_mag = a_neg ? ({XLen{1'b0}} - start_a) : start_a;
+  wire [XLen-1:0] b_mag = b_neg ? ({XLen{1'b0}} - start_b) : start_b;
+
+  // division by zero keeps the all-ones quotient unsigned, the remainder follows the dividend
+  wire start_q_neg = (a_neg ^ b_neg) & (start_b != {XLen{1'b0}});
+
+  // arbitration
+  reg [NCtx*NCtx-1:0] older_reg;
+  reg [NCtx-1:0] cur_reg;
+  reg [NCtx-1:0] grant;
+  reg [NCtx-1:0] oldest;
+  integer i;
+  integer j;
+
+  always @(*) begin
+    for (i = 0; i < NCtx; i = i + 1) begin
+      oldest[i] = iter[i];
+      for (j = 0; j < NCtx; j = j + 1) begin
+        if (j != i && iter[j] && older_reg[j*NCtx+i]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+    if ((iter & pri_all) != {NCtx{1'b0}}) begin
+      grant = iter & pri_all;
+    end else if ((iter & cur_reg) != {NCtx{1'b0}}) begin
+      grant = iter & cur_reg;
+    end else begin
+      grant = oldest;
+    end
+  end
+
+  // shared radix-4 step
+  reg [XLen-1:0] step_rem_in;
+  reg [XLen-1:0] step_quo_in;
+  reg [XLen-1:0] step_dvs_in;
+  integer k;
+
+  always @(*) begin
+    step_rem_in = {XLen{1'b0}};
+    step_quo_in = {XLen{1'b0}};
+    step_dvs_in = {XLen{1'b0}};
+    for (k = 0; k < NCtx; k = k + 1) begin
+      step_rem_in = step_rem_in | (rem_all[k*XLen+:XLen] & {XLen{grant[k]}});
+      step_quo_in = step_quo_in | (quo_all[k*XLen+:XLen] & {XLen{grant[k]}});
+      step_dvs_in = step_dvs_in | (dvs_all[k*XLen+:XLen] & {XLen{grant[k]}});
+    end
+  end
+
+  wire [WideW-1:0] partial = {2'b00, step_rem_in, step_quo_in[XLen-1:XLen-2]};
+  wire [WideW-1:0] dvs_one = {4'b0000, step_dvs_in};
+  wire [WideW-1:0] dvs_two = {3'b000, step_dvs_in, 1'b0};
+  wire [WideW-1:0] diff_one = partial - dvs_one;
+  wire [WideW-1:0] diff_two = partial - dvs_two;
+  wire [WideW-1:0] diff_three = partial - dvs_one - dvs_two;
+  reg [1:0] digit;
+  reg [XLen-1:0] step_rem;
+
+  always @(*) begin
+    if (!diff_three[WideW-1]) begin
+      digit = 2'd3;
+      step_rem = diff_three[XLen-1:0];
+    end else if (!diff_two[WideW-1]) begin
+      digit = 2'd2;
+      step_rem = diff_two[XLen-1:0];
+    end else if (!diff_one[WideW-1]) begin
+      digit = 2'd1;
+      step_rem = diff_one[XLen-1:0];
+    end else begin
+      digit = 2'd0;
+      step_rem = partial[XLen-1:0];
+    end
+  end
+
+  wire [XLen-1:0] step_quo = {step_quo_in[XLen-3:0], digit};
+
+  // shared sign fix, at most one context leaves its last step per cycle
+  reg [XLen-1:0] fix_rem;
+  reg [XLen-1:0] fix_quo;
+  reg fix_rem_op;
+  reg fix_q_neg;
+  reg fix_r_neg;
+  integer m;
+
+  always @(*) begin
+    fix_rem = {XLen{1'b0}};
+    fix_quo = {XLen{1'b0}};
+    fix_rem_op = 1'b0;
+    fix_q_neg = 1'b0;
+    fix_r_neg = 1'b0;
+    for (m = 0; m < NCtx; m = m + 1) begin
+      fix_rem = fix_rem | (rem_all[m*XLen+:XLen] & {XLen{fixing[m]}});
+      fix_quo = fix_quo | (quo_all[m*XLen+:XLen] & {XLen{fixing[m]}});
+      fix_rem_op = fix_rem_op | (rem_op_all[m] & fixing[m]);
+      fix_q_neg = fix_q_neg | (q_neg_all[m] & fixing[m]);
+      fix_r_neg = fix_r_neg | (r_neg_all[m] & fixing[m]);
+    end
+  end
+
+  wire [XLen-1:0] fix_value = fix_rem_op ? fix_rem : fix_quo;
+  wire fix_negate = fix_rem_op ? fix_r_neg : fix_q_neg;
+  wire [XLen-1:0] fix_result = fix_negate ? ({XLen{1'b0}} - fix_value) : fix_value;
+
+  // per-context divide state
+  genvar c;
+  generate
+    for (c = 0; c < NCtx; c = c + 1) begin : g_ctx
+      reg [1:0] state_reg;
+      reg [3:0] count_reg;
+      reg committed_reg;
+      reg pri_reg;
+      reg rem_op_reg;
+      reg q_neg_reg;
+      reg r_neg_reg;
+      reg [SeqW-1:0] seq_reg;
+      reg [RdW-1:0] rd_reg;
+      reg [XLen-1:0] rem_reg;
+      reg [XLen-1:0] quo_reg;
+      reg [XLen-1:0] dvs_reg;
+
+      wire start_here = start_go & (start_ctx == c);
+      wire active = state_reg != StIdle;
+      wire commit_here = cm_valid[c] & (cm_seq[c*SeqW+:SeqW] == seq_reg);
+      wire committed_now = committed_reg | commit_here;
+      wire flush_here = fl_kill_all[c] | (fl_kill_young[c] & younger(
+          seq_reg, fl_seq[c*SeqW+:SeqW]
+      ));
+      wire kill_here = active & ~committed_now & flush_here;
+      wire demote = start_go & start_primary & (start_ctx != c);
+
+      // control
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          state_reg     <= StIdle;
+          count_reg     <= 4'd0;
+          committed_reg <= 1'b0;
+          pri_reg       <= 1'b0;
+        end else if (start_here) begin
+          state_reg     <= StIter;
+          count_reg     <= 4'd0;
+          committed_reg <= 1'b0;
+          pri_reg       <= start_primary;
+        end else if (kill_here) begin
+          state_reg     <= StIdle;
+          committed_reg <= 1'b0;
+          pri_reg       <= 1'b0;
+        end else begin
+          if (active) begin
+            committed_reg <= committed_now;
+          end
+          if (demote) begin
+            pri_reg <= 1'b0;
+          end
+          case (state_reg)
+            StIter: begin
+              if (grant[c]) begin
+                count_reg <= count_reg + 4'd1;
+                if (count_reg == LastStep) begin
+                  state_reg <= StFix;
+                  pri_reg   <= 1'b0;
+                end
+              end
+            end
+            StFix: begin
+              state_reg <= StDone;
+            end
+            StDone: begin
+              if (committed_reg & res_ack[c]) begin
+                state_reg     <= StIdle;
+                committed_reg <= 1'b0;
+              end
+            end
+            default: begin
+              state_reg <= StIdle;
+            end
+          endcase
+        end
+      end
+
+      // operands, partial remainder and quotient
+      always @(posedge clk) begin
+        if (start_here) begin
+          seq_reg    <= start_seq;
+          rd_reg     <= start_rd;
+          rem_op_reg <= start_rem;
+          q_neg_reg  <= start_q_neg;
+          r_neg_reg  <= a_neg;
+          rem_reg    <= {XLen{1'b0}};
+          quo_reg    <= a_mag;
+          dvs_reg    <= b_mag;
+        end else if ((state_reg == StIter) & grant[c]) begin
+          rem_reg <= step_rem;
+          quo_reg <= step_quo;
+        end else if (state_reg == StFix) begin
+          quo_reg <= fix_result;
+        end
+      end
+
+      assign iter[c] = state_reg == StIter;
+      assign fixing[c] = state_reg == StFix;
+      assign pri_all[c] = pri_reg;
+      assign last_step[c] = count_reg == LastStep;
+      assign kill[c] = kill_here;
+      assign rem_all[c*XLen+:XLen] = rem_reg;
+      assign quo_all[c*XLen+:XLen] = quo_reg;
+      assign dvs_all[c*XLen+:XLen] = dvs_reg;
+      assign rem_op_all[c] = rem_op_reg;
+      assign q_neg_all[c] = q_neg_reg;
+      assign r_neg_all[c] = r_neg_reg;
+
+      assign res_valid[c] = (state_reg == StDone) & committed_reg;
+      assign res_data[c*XLen+:XLen] = quo_reg;
+      assign res_rd[c*RdW+:RdW] = rd_reg;
+      assign div_busy[c] = active;
+    end
+  endgenerate
+
+  // age order and the current secondary owner
+  integer n;
+  integer p;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      older_reg <= {(NCtx * NCtx) {1'b0}};
+      cur_reg   <= {NCtx{1'b0}};
+    end else begin
+      for (n = 0; n < NCtx; n = n + 1) begin
+        if (kill[n] | (grant[n] & last_step[n])) begin
+          cur_reg[n] <= 1'b0;
+        end else if (grant[n] & ~pri_all[n]) begin
+          cur_reg[n] <= 1'b1;
+        end else if (iter[n] & pri_all[n] & start_go & start_primary & ~start_hot[n] &
+                     ((cur_reg & iter) == {NCtx{1'b0}})) begin
+          // a primary divide displaced by a newer primary resumes first
+          cur_reg[n] <= 1'b1;
+        end
+      end
+      if (start_go) begin
+        for (p = 0; p < NCtx; p = p + 1) begin
+          if (start_hot[p]) begin
+            older_reg[p*NCtx+:NCtx] <= {NCtx{1'b0}};
+          end else begin
+            older_reg[p*NCtx+:NCtx] <= older_reg[p*NCtx+:NCtx] | start_hot;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
