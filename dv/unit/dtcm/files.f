@@ -1,0 +1,4 @@
+rtl/common/dkd_ram_sp.v
+rtl/lsu/dkd_dtcm.v
+dv/assert/dkd_dtcm_chk.sv
+dv/unit/dtcm/tb_dtcm.sv

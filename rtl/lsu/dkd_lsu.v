@@ -1,0 +1,782 @@
+`include "dkd_defs.vh"
+
+module dkd_lsu (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`DKD_CTX_W-1:0] primary_ctx,
+    input wire                  primary_valid,
+
+    // ex1 request
+    input wire                  ls_valid,
+    input wire [`DKD_CTX_W-1:0] ls_ctx,
+    input wire [`DKD_SEQ_W-1:0] ls_seq,
+    input wire [ `DKD_OP_W-1:0] ls_op,
+    input wire                  ls_cmo,
+    input wire [          31:0] ls_base,
+    input wire [          31:0] ls_imm,
+    input wire [          31:0] ls_wdata,
+    input wire                  ls_primary,
+
+    // ex2 response
+    output wire                   ls_ex2_valid,
+    output wire                   ls_ex2_done,
+    output wire [           31:0] ls_ex2_rdata,
+    output wire                   ls_ex2_wait,
+    output wire                   ls_ex2_fault,
+    output wire [`DKD_CAUSE_W-1:0] ls_ex2_cause,
+    output wire [           31:0] ls_ex2_tval,
+
+    // completion at wb
+    output wire [                `DKD_NCTX-1:0] ls_wb_done,
+    output wire [             `DKD_NCTX*32-1:0] ls_wb_rdata,
+    output wire [                `DKD_NCTX-1:0] ls_wb_fault,
+    output wire [`DKD_NCTX*`DKD_CAUSE_W-1:0] ls_wb_cause,
+    output wire [             `DKD_NCTX*32-1:0] ls_wb_tval,
+    output wire [                `DKD_NCTX-1:0] ls_wb_irrevocable,
+    input  wire [                `DKD_NCTX-1:0] ls_wb_go,
+
+    // commit and flush
+    input wire [           `DKD_NCTX-1:0] cm_valid,
+    input wire [`DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
+    input wire [           `DKD_NCTX-1:0] fl_kill_all,
+    input wire [           `DKD_NCTX-1:0] fl_kill_young,
+    input wire [`DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq,
+
+    // store buffer status
+    output wire [`DKD_NCTX*3-1:0] sb_free_cnt,
+    output wire [  `DKD_NCTX-1:0] sb_empty,
+    output wire [  `DKD_NCTX-1:0] dev_wr_idle,
+
+    // device reads
+    output wire                  dr_valid,
+    input  wire                  dr_ready,
+    output wire [`DKD_CTX_W-1:0] dr_ctx,
+    output wire                  dr_primary,
+    output wire [          31:0] dr_addr,
+    output wire [           1:0] dr_size,
+    input  wire                  drr_valid,
+    input  wire [`DKD_CTX_W-1:0] drr_ctx,
+    input  wire [          31:0] drr_data,
+    input  wire                  drr_err,
+
+    // device writes
+    output wire                  dw_valid,
+    input  wire                  dw_ready,
+    output wire [`DKD_CTX_W-1:0] dw_ctx,
+    output wire [          31:0] dw_addr,
+    output wire [           1:0] dw_size,
+    output wire [          31:0] dw_data,
+    output wire [           3:0] dw_strb,
+    input  wire                  dwr_valid,
+    input  wire [`DKD_CTX_W-1:0] dwr_ctx,
+    input  wire                  dwr_err,
+
+    // system registers
+    output wire                   sr_valid,
+    input  wire                   sr_ready,
+    output wire                   sr_write,
+    output wire [`DKD_SYS_AW-1:0] sr_addr,
+    output wire [           31:0] sr_wdata,
+    output wire [            3:0] sr_strb,
+    input  wire                   sr_rvalid,
+    input  wire [           31:0] sr_rdata,
+    input  wire                   sr_err,
+
+    // d-tcm dma
+    input  wire                    dtcm_dma_req,
+    output wire                    dtcm_dma_gnt,
+    input  wire                    dtcm_dma_we,
+    input  wire [`DKD_DTCM_AW-1:2] dtcm_dma_addr,
+    input  wire [            31:0] dtcm_dma_wdata,
+    input  wire [             3:0] dtcm_dma_wstrb,
+    output wire                    dtcm_dma_rvalid,
+    output wire [            31:0] dtcm_dma_rdata,
+
+    // bus write error
+    output wire                  buserr_set,
+    output wire [`DKD_CTX_W-1:0] buserr_ctx,
+    output wire [          31:0] buserr_addr
+);
+
+  localparam integer Ctx = `DKD_NCTX;
+  localparam integer CtxW = `DKD_CTX_W;
+  localparam integer SeqW = `DKD_SEQ_W;
+  localparam [SeqW-1:0] SeqWindow = 1 << (SeqW - 1);
+  localparam integer CauseW = `DKD_CAUSE_W;
+  localparam integer TcmAw = `DKD_DTCM_AW;
+  localparam integer WordW = TcmAw - 2;
+  localparam integer GranW = TcmAw - 4;
+  localparam integer DevWrMax = 4;
+  localparam integer DevCntW = 3;
+  localparam integer ErrFifoW = CtxW + 32;
+
+  // region codes, bit 1 marks the device-like regions
+  localparam [1:0] RegionTcm = 2'b00;
+  localparam [1:0] RegionFault = 2'b01;
+  localparam [1:0] RegionSys = 2'b10;
+  localparam [1:0] RegionDev = 2'b11;
+
+  localparam [1:0] SizeHalf = 2'd1;
+  localparam [1:0] SizeWord = 2'd2;
+  localparam [3:0] FullStrb = 4'hF;
+
+  localparam [31:0] DtcmBase = `DKD_DTCM_BASE;
+  localparam [31:0] SysBase = `DKD_SYS_BASE;
+  localparam [31:0] DevBase = `DKD_DEV_BASE;
+
+  function automatic younger;
+    input [SeqW-1:0] seq;
+    input [SeqW-1:0] ref_seq;
+    reg [SeqW-1:0] distance;
+    begin
+      distance = seq - ref_seq;
+      younger  = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
+    end
+  endfunction
+
+  function automatic [Ctx-1:0] round_robin;
+    input [Ctx-1:0] request;
+    input [CtxW-1:0] pointer;
+    integer k;
+    reg [CtxW-1:0] index;
+    reg found;
+    begin
+      round_robin = {Ctx{1'b0}};
+      found = 1'b0;
+      for (k = 0; k < Ctx; k = k + 1) begin
+        index = pointer + k[CtxW-1:0];
+        if (!found && request[index]) begin
+          round_robin[index] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // the primary first, then round robin
+  function automatic [Ctx-1:0] pick;
+    input [Ctx-1:0] request;
+    input [Ctx-1:0] primary_mask;
+    input [CtxW-1:0] pointer;
+    begin
+      if ((request & primary_mask) != {Ctx{1'b0}}) begin
+        pick = request & primary_mask;
+      end else begin
+        pick = round_robin(request, pointer);
+      end
+    end
+  endfunction
+
+  function automatic [CtxW-1:0] encode;
+    input [Ctx-1:0] onehot;
+    integer k;
+    begin
+      encode = {CtxW{1'b0}};
+      for (k = 0; k < Ctx; k = k + 1) begin
+        if (onehot[k]) begin
+          encode = k[CtxW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // every region is at least 64 KB, so the upper half decides
+  function automatic [1:0] region_of;
+    input [31:16] address;
+    begin
+      if (address[31:TcmAw] == DtcmBase[31:TcmAw]) begin
+        region_of = RegionTcm;
+      end else if (address[31:`DKD_SYS_AW] == SysBase[31:`DKD_SYS_AW]) begin
+        region_of = RegionSys;
+      end else if (address[31:`DKD_DEV_AW] == DevBase[31:`DKD_DEV_AW]) begin
+        region_of = RegionDev;
+      end else begin
+        region_of = RegionFault;
+      end
+    end
+  endfunction
+
+  function automatic [3:0] byte_mask;
+    input [1:0] size;
+    input [1:0] offset;
+    begin
+      case (size)
+        2'd0: byte_mask = 4'b0001 << offset;
+        SizeHalf: byte_mask = 4'b0011 << offset;
+        default: byte_mask = FullStrb;
+      endcase
+    end
+  endfunction
+
+  wire [Ctx-1:0] primary_mask = primary_valid ? ({{(Ctx - 1) {1'b0}}, 1'b1} << primary_ctx) : {Ctx{1'b0}};
+
+  // ex1 address and decode
+  wire [31:0] ex1_addr = ls_base + ls_imm;
+  wire ex1_lr = ~ls_cmo & (ls_op == `DKD_LSU_LR);
+  wire ex1_sc = ~ls_cmo & (ls_op == `DKD_LSU_SC);
+  wire ex1_load = ~ls_cmo & ((ls_op == `DKD_LSU_LB) | (ls_op == `DKD_LSU_LH) | (ls_op == `DKD_LSU_LW) |
+                             (ls_op == `DKD_LSU_LBU) | (ls_op == `DKD_LSU_LHU) | ex1_lr);
+  wire [1:0] ex1_size = (ex1_lr | ex1_sc) ? SizeWord : ls_op[1:0];
+  wire ex1_misalign = (ex1_size == SizeWord) ? (ex1_addr[1:0] != 2'b00) :
+                      (ex1_size == SizeHalf) ? ex1_addr[0] : 1'b0;
+  wire [1:0] ex1_region = region_of(ex1_addr[31:16]);
+  wire [3:0] ex1_strb = byte_mask(ex1_size, ex1_addr[1:0]);
+  wire [31:0] ex1_lanes = (ex1_size == SizeWord) ? ls_wdata :
+                          (ex1_size == SizeHalf) ? {2{ls_wdata[15:0]}} : {4{ls_wdata[7:0]}};
+
+  wire ex1_kill = fl_kill_all[ls_ctx] | (fl_kill_young[ls_ctx] & younger(ls_seq, fl_seq[ls_ctx*SeqW+:SeqW]));
+
+  wire ld_valid = ls_valid & ex1_load & ~ex1_misalign & (ex1_region == RegionTcm);
+  wire ld_gnt;
+  wire [31:0] ld_rdata;
+
+  // ex2 stage
+  reg ex2_valid_reg;
+  reg [CtxW-1:0] ex2_ctx_reg;
+  reg [SeqW-1:0] ex2_seq_reg;
+  reg [`DKD_OP_W-1:0] ex2_op_reg;
+  reg ex2_cmo_reg;
+  reg [31:0] ex2_addr_reg;
+  reg [1:0] ex2_region_reg;
+  reg ex2_misalign_reg;
+  reg [1:0] ex2_size_reg;
+  reg [3:0] ex2_strb_reg;
+  reg [31:0] ex2_lanes_reg;
+  reg ex2_gnt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex2_valid_reg <= 1'b0;
+    end else begin
+      ex2_valid_reg <= ls_valid & ~ex1_kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    ex2_ctx_reg <= ls_ctx;
+    ex2_seq_reg <= ls_seq;
+    ex2_op_reg <= ls_op;
+    ex2_cmo_reg <= ls_cmo;
+    ex2_addr_reg <= ex1_addr;
+    ex2_region_reg <= ex1_region;
+    ex2_misalign_reg <= ex1_misalign;
+    ex2_size_reg <= ex1_size;
+    ex2_strb_reg <= ex1_strb;
+    ex2_lanes_reg <= ex1_lanes;
+    ex2_gnt_reg <= ld_gnt;
+  end
+
+  // ex2 decode
+  wire ex2_lr = ~ex2_cmo_reg & (ex2_op_reg == `DKD_LSU_LR);
+  wire ex2_sc = ~ex2_cmo_reg & (ex2_op_reg == `DKD_LSU_SC);
+  wire ex2_fence = ~ex2_cmo_reg & (ex2_op_reg == `DKD_LSU_FENCE);
+  wire ex2_load = ~ex2_cmo_reg & ((ex2_op_reg == `DKD_LSU_LB) | (ex2_op_reg == `DKD_LSU_LH) |
+                                  (ex2_op_reg == `DKD_LSU_LW) | (ex2_op_reg == `DKD_LSU_LBU) |
+                                  (ex2_op_reg == `DKD_LSU_LHU) | ex2_lr);
+  wire ex2_store = ~ex2_cmo_reg & ((ex2_op_reg == `DKD_LSU_SB) | (ex2_op_reg == `DKD_LSU_SH) |
+                                   (ex2_op_reg == `DKD_LSU_SW));
+  wire ex2_access = ex2_load | ex2_store | ex2_sc;
+  wire ex2_in_tcm = (ex2_region_reg == RegionTcm);
+  wire ex2_io = ex2_region_reg[1];
+  wire ex2_bad_region = (ex2_region_reg == RegionFault) | ((ex2_lr | ex2_sc) & ~ex2_in_tcm);
+  wire ex2_fault = ex2_valid_reg & ex2_access & (ex2_misalign_reg | ex2_bad_region);
+  wire ex2_load_side = ex2_load;
+  wire [CauseW-1:0] ex2_cause =
+      ex2_misalign_reg ? (ex2_load_side ? `DKD_EXC_LOAD_MISALIGN : `DKD_EXC_STORE_MISALIGN) :
+                         (ex2_load_side ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT);
+
+  wire ex2_kill = fl_kill_all[ex2_ctx_reg] |
+      (fl_kill_young[ex2_ctx_reg] & younger(ex2_seq_reg, fl_seq[ex2_ctx_reg*SeqW+:SeqW]));
+
+  // store buffer lookup for the ex2 load
+  wire [Ctx-1:0] fwd_hit;
+  wire [Ctx-1:0] fwd_full;
+  wire [Ctx*32-1:0] fwd_data;
+  wire ex2_fwd_hit = fwd_hit[ex2_ctx_reg];
+  wire ex2_fwd_full = fwd_full[ex2_ctx_reg];
+  wire [31:0] ex2_fwd_data = fwd_data[ex2_ctx_reg*32+:32];
+
+  // LR always reads the bank so that its reservation starts at the read
+  wire ex2_tcm_load = ex2_valid_reg & ex2_load & ex2_in_tcm & ~ex2_fault;
+  wire ex2_forward = ex2_fwd_hit & ex2_fwd_full & ~ex2_lr;
+  wire ex2_from_ram = ~ex2_fwd_hit & ex2_gnt_reg;
+  wire ex2_load_done = ex2_tcm_load & (ex2_forward | ex2_from_ram);
+  wire ex2_load_wait = ex2_tcm_load & ~(ex2_forward | ex2_from_ram);
+  wire ex2_io_wait = ex2_valid_reg & ex2_load & ex2_io & ~ex2_fault;
+  wire ex2_sc_wait = ex2_valid_reg & ex2_sc & ~ex2_fault;
+  wire ex2_fence_wait = ex2_valid_reg & ex2_fence;
+  wire ex2_store_done = ex2_valid_reg & ex2_store & ~ex2_fault;
+
+  wire [31:0] ex2_load_data;
+  dkd_lsu_align u_ex2_align (
+      .op    (ex2_op_reg),
+      .offset(ex2_addr_reg[1:0]),
+      .word  (ex2_forward ? ex2_fwd_data : ld_rdata),
+      .data  (ex2_load_data)
+  );
+
+  assign ls_ex2_valid = ex2_valid_reg;
+  assign ls_ex2_done = ex2_load_done | ex2_store_done | (ex2_valid_reg & ex2_cmo_reg);
+  assign ls_ex2_wait = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait;
+  assign ls_ex2_rdata = ex2_load_done ? ex2_load_data : 32'd0;
+  assign ls_ex2_fault = ex2_fault;
+  assign ls_ex2_cause = ex2_fault ? ex2_cause : {CauseW{1'b0}};
+  assign ls_ex2_tval = ex2_fault ? ex2_addr_reg : 32'd0;
+
+  wire ex2_push = ex2_store_done & ~ex2_kill;
+  wire ex2_start = ls_ex2_wait & ~ex2_kill;
+
+  // per context store buffer and waiting operation
+  wire [Ctx-1:0] head_valid;
+  wire [Ctx*2-1:0] head_region;
+  wire [Ctx*32-1:0] head_addr;
+  wire [Ctx*32-1:0] head_data;
+  wire [Ctx*4-1:0] head_strb;
+  wire [Ctx*2-1:0] head_size;
+  wire [Ctx-1:0] sb_pop;
+  wire [Ctx-1:0] sb_overlap;
+  wire [Ctx-1:0] sb_cm_any;
+  wire [Ctx-1:0] sb_cm_io;
+
+  wire [Ctx*`DKD_OP_W-1:0] wait_op;
+  wire [Ctx*32-1:0] wait_addr;
+  wire [Ctx*4-1:0] wait_strb;
+  wire [Ctx*32-1:0] wait_wdata;
+  wire [Ctx-1:0] wait_rl_req;
+  wire [Ctx-1:0] wait_io_req;
+  wire [Ctx-1:0] wait_sc_req;
+  wire [Ctx-1:0] wait_resv_set;
+  wire [Ctx-1:0] wait_resv_clear;
+  wire [Ctx-1:0] wait_fault;
+
+  wire [Ctx-1:0] rl_pick;
+  wire rl_gnt;
+  wire [31:0] rl_rdata;
+  wire [Ctx-1:0] io_pick;
+  wire [Ctx-1:0] io_accept;
+  wire [Ctx-1:0] io_resp;
+  wire [Ctx*32-1:0] io_rdata;
+  wire [Ctx-1:0] io_err;
+  wire [Ctx-1:0] wr_done;
+  wire [Ctx-1:0] resv_ok;
+  reg [Ctx*DevCntW-1:0] dev_cnt_reg;
+
+  genvar c;
+  generate
+    for (c = 0; c < Ctx; c = c + 1) begin : g_ctx
+      dkd_stbuf u_stbuf (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .push         (ex2_push && (ex2_ctx_reg == c)),
+          .push_seq     (ex2_seq_reg),
+          .push_region  (ex2_region_reg),
+          .push_addr    (ex2_addr_reg),
+          .push_data    (ex2_lanes_reg),
+          .push_strb    (ex2_strb_reg),
+          .push_size    (ex2_size_reg),
+          .cm_valid     (cm_valid[c]),
+          .cm_seq       (cm_seq[c*SeqW+:SeqW]),
+          .fl_kill_all  (fl_kill_all[c]),
+          .fl_kill_young(fl_kill_young[c]),
+          .fl_seq       (fl_seq[c*SeqW+:SeqW]),
+          .pop          (sb_pop[c]),
+          .head_valid   (head_valid[c]),
+          .head_region  (head_region[c*2+:2]),
+          .head_addr    (head_addr[c*32+:32]),
+          .head_data    (head_data[c*32+:32]),
+          .head_strb    (head_strb[c*4+:4]),
+          .head_size    (head_size[c*2+:2]),
+          .fwd_addr     (ex2_addr_reg[TcmAw-1:2]),
+          .fwd_strb     (ex2_strb_reg),
+          .fwd_hit      (fwd_hit[c]),
+          .fwd_full     (fwd_full[c]),
+          .fwd_data     (fwd_data[c*32+:32]),
+          .wait_addr    (wait_addr[c*32+2+:WordW]),
+          .wait_strb    (wait_strb[c*4+:4]),
+          .wait_overlap (sb_overlap[c]),
+          .free_cnt     (sb_free_cnt[c*3+:3]),
+          .empty        (sb_empty[c]),
+          .cm_any       (sb_cm_any[c]),
+          .cm_io        (sb_cm_io[c])
+      );
+
+      dkd_lsu_wait u_wait (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .start        (ex2_start && (ex2_ctx_reg == c)),
+          .start_load   (ex2_load_wait),
+          .start_io     (ex2_io_wait),
+          .start_sc     (ex2_sc_wait),
+          .start_fence  (ex2_fence_wait),
+          .start_seq    (ex2_seq_reg),
+          .start_op     (ex2_op_reg),
+          .start_addr   (ex2_addr_reg),
+          .start_strb   (ex2_strb_reg),
+          .start_wdata  (ex2_lanes_reg),
+          .fl_kill_all  (fl_kill_all[c]),
+          .fl_kill_young(fl_kill_young[c]),
+          .fl_seq       (fl_seq[c*SeqW+:SeqW]),
+          .go           (ls_wb_go[c]),
+          .sb_cm_any    (sb_cm_any[c]),
+          .sb_cm_io     (sb_cm_io[c]),
+          .sb_overlap   (sb_overlap[c]),
+          .dev_idle     (dev_wr_idle[c]),
+          .resv_ok      (resv_ok[c]),
+          .rl_req       (wait_rl_req[c]),
+          .rl_gnt       (rl_gnt && rl_pick[c]),
+          .rl_rdata     (rl_rdata),
+          .io_req       (wait_io_req[c]),
+          .io_pick      (io_pick[c]),
+          .io_accept    (io_accept[c]),
+          .io_resp      (io_resp[c]),
+          .io_rdata     (io_rdata[c*32+:32]),
+          .io_err       (io_err[c]),
+          .sc_req       (wait_sc_req[c]),
+          .sc_done      (wr_done[c] && wait_sc_req[c]),
+          .op           (wait_op[c*`DKD_OP_W+:`DKD_OP_W]),
+          .addr         (wait_addr[c*32+:32]),
+          .strb         (wait_strb[c*4+:4]),
+          .wdata        (wait_wdata[c*32+:32]),
+          .resv_set     (wait_resv_set[c]),
+          .resv_clear   (wait_resv_clear[c]),
+          .done         (ls_wb_done[c]),
+          .rdata        (ls_wb_rdata[c*32+:32]),
+          .fault        (wait_fault[c]),
+          .irrevocable  (ls_wb_irrevocable[c])
+      );
+
+      assign ls_wb_fault[c] = wait_fault[c];
+      assign ls_wb_cause[c*CauseW+:CauseW] = wait_fault[c] ? `DKD_EXC_LOAD_FAULT : {CauseW{1'b0}};
+      assign ls_wb_tval[c*32+:32] = wait_fault[c] ? wait_addr[c*32+:32] : 32'd0;
+      assign dev_wr_idle[c] = (dev_cnt_reg[c*DevCntW+:DevCntW] == {DevCntW{1'b0}});
+    end
+  endgenerate
+
+  // d-tcm drain ports, SC.W borrows its own context's port
+  reg [Ctx-1:0] wr_valid;
+  reg [Ctx*WordW-1:0] wr_addr;
+  reg [Ctx*32-1:0] wr_data;
+  reg [Ctx*4-1:0] wr_strb;
+  integer i;
+
+  always @* begin
+    for (i = 0; i < Ctx; i = i + 1) begin
+      if (wait_sc_req[i]) begin
+        wr_valid[i] = 1'b1;
+        wr_addr[i*WordW+:WordW] = wait_addr[i*32+2+:WordW];
+        wr_data[i*32+:32] = wait_wdata[i*32+:32];
+        wr_strb[i*4+:4] = FullStrb;
+      end else begin
+        wr_valid[i] = head_valid[i] & (head_region[i*2+:2] == RegionTcm);
+        wr_addr[i*WordW+:WordW] = head_addr[i*32+2+:WordW];
+        wr_data[i*32+:32] = head_data[i*32+:32];
+        wr_strb[i*4+:4] = head_strb[i*4+:4];
+      end
+    end
+  end
+
+  // retry port, one waiting load per cycle
+  reg [CtxW-1:0] rl_ptr_reg;
+  assign rl_pick = pick(wait_rl_req, primary_mask, rl_ptr_reg);
+  wire [CtxW-1:0] rl_ctx = encode(rl_pick);
+  wire rl_valid = |wait_rl_req;
+  wire rl_primary = |(rl_pick & primary_mask);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rl_ptr_reg <= {CtxW{1'b0}};
+    end else if (rl_gnt) begin
+      rl_ptr_reg <= rl_ctx + 1'b1;
+    end
+  end
+
+  dkd_dtcm u_dtcm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .primary_ctx    (primary_ctx),
+      .primary_valid  (primary_valid),
+      .ld_valid       (ld_valid),
+      .ld_primary     (ls_primary),
+      .ld_addr        (ex1_addr[TcmAw-1:2]),
+      .ld_gnt         (ld_gnt),
+      .ld_rdata       (ld_rdata),
+      .rl_valid       (rl_valid),
+      .rl_primary     (rl_primary),
+      .rl_addr        (wait_addr[rl_ctx*32+2+:WordW]),
+      .rl_gnt         (rl_gnt),
+      .rl_rdata       (rl_rdata),
+      .wr_valid       (wr_valid),
+      .wr_addr        (wr_addr),
+      .wr_data        (wr_data),
+      .wr_strb        (wr_strb),
+      .wr_done        (wr_done),
+      .dtcm_dma_req   (dtcm_dma_req),
+      .dtcm_dma_gnt   (dtcm_dma_gnt),
+      .dtcm_dma_we    (dtcm_dma_we),
+      .dtcm_dma_addr  (dtcm_dma_addr),
+      .dtcm_dma_wdata (dtcm_dma_wdata),
+      .dtcm_dma_wstrb (dtcm_dma_wstrb),
+      .dtcm_dma_rvalid(dtcm_dma_rvalid),
+      .dtcm_dma_rdata (dtcm_dma_rdata)
+  );
+
+  // reservations
+  reg [Ctx-1:0] resv_valid_reg;
+  reg [Ctx*GranW-1:0] resv_gran_reg;
+  reg [Ctx-1:0] resv_set;
+  reg [Ctx*GranW-1:0] resv_set_gran;
+  reg [Ctx-1:0] resv_hit_old;
+  reg [Ctx-1:0] resv_hit_new;
+  integer d;
+
+  wire dma_write = dtcm_dma_gnt & dtcm_dma_we;
+  wire [GranW-1:0] dma_gran = dtcm_dma_addr[TcmAw-1:4];
+  wire ex1_lr_read = ld_gnt & ex1_lr;
+
+  always @* begin
+    for (i = 0; i < Ctx; i = i + 1) begin
+      resv_set[i] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) || wait_resv_set[i];
+      resv_set_gran[i*GranW+:GranW] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) ? ex1_addr[TcmAw-1:4] :
+                                                                          wait_addr[i*32+4+:GranW];
+      resv_hit_old[i] = dma_write && (dma_gran == resv_gran_reg[i*GranW+:GranW]);
+      resv_hit_new[i] = dma_write && (dma_gran == resv_set_gran[i*GranW+:GranW]);
+      for (d = 0; d < Ctx; d = d + 1) begin
+        if (d != i && wr_done[d]) begin
+          if (wr_addr[d*WordW+2+:GranW] == resv_gran_reg[i*GranW+:GranW]) begin
+            resv_hit_old[i] = 1'b1;
+          end
+          if (wr_addr[d*WordW+2+:GranW] == resv_set_gran[i*GranW+:GranW]) begin
+            resv_hit_new[i] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resv_valid_reg <= {Ctx{1'b0}};
+    end else begin
+      for (i = 0; i < Ctx; i = i + 1) begin
+        if (resv_set[i]) begin
+          resv_valid_reg[i] <= ~resv_hit_new[i];
+        end else if (resv_hit_old[i] || wait_resv_clear[i]) begin
+          resv_valid_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < Ctx; i = i + 1) begin
+      if (resv_set[i]) begin
+        resv_gran_reg[i*GranW+:GranW] <= resv_set_gran[i*GranW+:GranW];
+      end
+    end
+  end
+
+  genvar r;
+  generate
+    for (r = 0; r < Ctx; r = r + 1) begin : g_resv
+      assign resv_ok[r] = resv_valid_reg[r] &&
+          (resv_gran_reg[r*GranW+:GranW] == wait_addr[r*32+4+:GranW]);
+    end
+  endgenerate
+
+  // device read port
+  reg dr_busy_reg;
+  reg [CtxW-1:0] dr_owner_reg;
+  reg dr_primary_reg;
+  reg [CtxW-1:0] dr_ptr_reg;
+  reg [Ctx-1:0] dev_rd_req;
+  reg [Ctx-1:0] sys_rd_req;
+  reg [Ctx-1:0] sys_wr_req;
+  reg [Ctx-1:0] dev_wr_req;
+
+  always @* begin
+    for (i = 0; i < Ctx; i = i + 1) begin
+      dev_rd_req[i] = wait_io_req[i] & (region_of(wait_addr[i*32+16+:16]) == RegionDev);
+      sys_rd_req[i] = wait_io_req[i] & (region_of(wait_addr[i*32+16+:16]) == RegionSys);
+      sys_wr_req[i] = head_valid[i] & (head_region[i*2+:2] == RegionSys);
+      dev_wr_req[i] = head_valid[i] & (head_region[i*2+:2] == RegionDev);
+    end
+  end
+
+  wire [Ctx-1:0] dr_pick = dr_busy_reg ? {Ctx{1'b0}} : pick(dev_rd_req, primary_mask, dr_ptr_reg);
+  wire dr_hs = dr_busy_reg & dr_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dr_busy_reg <= 1'b0;
+      dr_owner_reg <= {CtxW{1'b0}};
+      dr_primary_reg <= 1'b0;
+      dr_ptr_reg <= {CtxW{1'b0}};
+    end else if (dr_pick != {Ctx{1'b0}}) begin
+      dr_busy_reg <= 1'b1;
+      dr_owner_reg <= encode(dr_pick);
+      dr_primary_reg <= |(dr_pick & primary_mask);
+      dr_ptr_reg <= encode(dr_pick) + 1'b1;
+    end else if (dr_hs) begin
+      dr_busy_reg <= 1'b0;
+    end
+  end
+
+  assign dr_valid = dr_busy_reg;
+  assign dr_ctx = dr_owner_reg;
+  assign dr_primary = dr_primary_reg;
+  assign dr_addr = wait_addr[dr_owner_reg*32+:32];
+  assign dr_size = (wait_op[dr_owner_reg*`DKD_OP_W+:`DKD_OP_W] == `DKD_LSU_LR) ? SizeWord :
+                   wait_op[dr_owner_reg*`DKD_OP_W+:2];
+
+  // system register port, one access at a time
+  reg sr_busy_reg;
+  reg sr_rdwait_reg;
+  reg sr_write_reg;
+  reg [CtxW-1:0] sr_owner_reg;
+  reg [CtxW-1:0] sr_ptr_reg;
+
+  wire sr_free = ~sr_busy_reg & ~sr_rdwait_reg;
+  wire [Ctx-1:0] sr_pick = sr_free ? pick(sys_wr_req | sys_rd_req, primary_mask, sr_ptr_reg) : {Ctx{1'b0}};
+  wire sr_pick_write = |(sr_pick & sys_wr_req);
+  wire sr_hs = sr_busy_reg & sr_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sr_busy_reg <= 1'b0;
+      sr_rdwait_reg <= 1'b0;
+      sr_write_reg <= 1'b0;
+      sr_owner_reg <= {CtxW{1'b0}};
+      sr_ptr_reg <= {CtxW{1'b0}};
+    end else begin
+      if (sr_pick != {Ctx{1'b0}}) begin
+        sr_busy_reg  <= 1'b1;
+        sr_write_reg <= sr_pick_write;
+        sr_owner_reg <= encode(sr_pick);
+        sr_ptr_reg   <= encode(sr_pick) + 1'b1;
+      end else if (sr_hs) begin
+        sr_busy_reg <= 1'b0;
+      end
+      if (sr_hs && !sr_write_reg) begin
+        sr_rdwait_reg <= 1'b1;
+      end else if (sr_rvalid) begin
+        sr_rdwait_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign sr_valid = sr_busy_reg;
+  assign sr_write = sr_write_reg;
+  assign sr_addr = sr_write_reg ? head_addr[sr_owner_reg*32+:`DKD_SYS_AW] :
+                                  wait_addr[sr_owner_reg*32+:`DKD_SYS_AW];
+  assign sr_wdata = head_data[sr_owner_reg*32+:32];
+  assign sr_strb = sr_write_reg ? head_strb[sr_owner_reg*4+:4] : 4'd0;
+
+  // device write port
+  reg dw_busy_reg;
+  reg [CtxW-1:0] dw_owner_reg;
+  reg [CtxW-1:0] dw_ptr_reg;
+  wire err_fifo_ready;
+  wire err_fifo_valid;
+  wire [ErrFifoW-1:0] err_fifo_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // occupancy is covered by the fifo checker
+  wire [2:0] err_fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [Ctx-1:0] dw_pick = (dw_busy_reg | ~err_fifo_ready) ? {Ctx{1'b0}} :
+                            pick(dev_wr_req, primary_mask, dw_ptr_reg);
+  wire dw_hs = dw_busy_reg & dw_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dw_busy_reg  <= 1'b0;
+      dw_owner_reg <= {CtxW{1'b0}};
+      dw_ptr_reg   <= {CtxW{1'b0}};
+    end else if (dw_pick != {Ctx{1'b0}}) begin
+      dw_busy_reg  <= 1'b1;
+      dw_owner_reg <= encode(dw_pick);
+      dw_ptr_reg   <= encode(dw_pick) + 1'b1;
+    end else if (dw_hs) begin
+      dw_busy_reg <= 1'b0;
+    end
+  end
+
+  assign dw_valid = dw_busy_reg;
+  assign dw_ctx   = dw_owner_reg;
+  assign dw_addr  = head_addr[dw_owner_reg*32+:32];
+  assign dw_size  = head_size[dw_owner_reg*2+:2];
+  assign dw_data  = head_data[dw_owner_reg*32+:32];
+  assign dw_strb  = head_strb[dw_owner_reg*4+:4];
+
+  // write responses come back in order on one id, so a fifo of the
+  // outstanding addresses names the failed write
+  dkd_fifo #(
+      .WIDTH  (ErrFifoW),
+      .DEPTH  (DevWrMax),
+      .COUNT_W(3)
+  ) u_err_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dw_hs),
+      .in_ready (err_fifo_ready),
+      .in_data  ({dw_ctx, dw_addr}),
+      .out_valid(err_fifo_valid),
+      .out_ready(dwr_valid),
+      .out_data (err_fifo_data),
+      .count    (err_fifo_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dev_cnt_reg <= {(Ctx * DevCntW) {1'b0}};
+    end else begin
+      for (i = 0; i < Ctx; i = i + 1) begin
+        if ((dw_hs && (dw_ctx == i[CtxW-1:0])) && !(dwr_valid && (dwr_ctx == i[CtxW-1:0]))) begin
+          dev_cnt_reg[i*DevCntW+:DevCntW] <= dev_cnt_reg[i*DevCntW+:DevCntW] + 1'b1;
+        end else if (!(dw_hs && (dw_ctx == i[CtxW-1:0])) && (dwr_valid && (dwr_ctx == i[CtxW-1:0]))) begin
+          dev_cnt_reg[i*DevCntW+:DevCntW] <= dev_cnt_reg[i*DevCntW+:DevCntW] - 1'b1;
+        end
+      end
+    end
+  end
+
+  reg buserr_set_reg;
+  reg [CtxW-1:0] buserr_ctx_reg;
+  reg [31:0] buserr_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buserr_set_reg <= 1'b0;
+      buserr_ctx_reg <= {CtxW{1'b0}};
+      buserr_addr_reg <= 32'd0;
+    end else begin
+      buserr_set_reg <= dwr_valid & dwr_err & err_fifo_valid;
+      if (dwr_valid && dwr_err) begin
+        buserr_ctx_reg  <= err_fifo_data[ErrFifoW-1:32];
+        buserr_addr_reg <= err_fifo_data[31:0];
+      end
+    end
+  end
+
+  assign buserr_set  = buserr_set_reg;
+  assign buserr_ctx  = buserr_ctx_reg;
+  assign buserr_addr = buserr_addr_reg;
+
+  // read handshakes and responses per context
+  genvar p;
+  generate
+    for (p = 0; p < Ctx; p = p + 1) begin : g_io
+      wire sr_mine = (sr_owner_reg == p);
+      wire drr_mine = drr_valid && (drr_ctx == p);
+      assign io_pick[p] = dr_pick[p] | (sr_pick[p] & ~sys_wr_req[p]);
+      assign io_accept[p] = (dr_hs && (dr_owner_reg == p)) || (sr_hs && !sr_write_reg && sr_mine);
+      assign io_resp[p] = drr_mine || (sr_rvalid && sr_rdwait_reg && sr_mine);
+      assign io_rdata[p*32+:32] = drr_mine ? drr_data : sr_rdata;
+      assign io_err[p] = drr_mine ? drr_err : sr_err;
+      assign sb_pop[p] = (wr_done[p] && !wait_sc_req[p]) || (dw_hs && (dw_owner_reg == p)) ||
+          (sr_hs && sr_write_reg && sr_mine);
+    end
+  endgenerate
+
+endmodule
