@@ -1,90 +1,690 @@
 `include "dkd_defs.vh"
 
 module dkd_top (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire [               31:0] boot_addr,
-    input  wire                       boot_run,
-    input  wire [               63:0] irq_src,
+    input wire        clk,
+    input wire        rst_n,
+    input wire [31:0] boot_addr,
+    input wire        boot_run,
+    input wire [63:0] irq_src,
 
     // axi4 master, 128 bits
     output wire [ `DKD_MAXI_IDW-1:0] m_axi_awid,
-    output wire [  `DKD_AXI_AW-1:0] m_axi_awaddr,
-    output wire [                7:0] m_axi_awlen,
-    output wire [                2:0] m_axi_awsize,
-    output wire [                1:0] m_axi_awburst,
-    output wire                       m_axi_awlock,
-    output wire [                3:0] m_axi_awcache,
-    output wire [                2:0] m_axi_awprot,
-    output wire                       m_axi_awvalid,
-    input  wire                       m_axi_awready,
+    output wire [   `DKD_AXI_AW-1:0] m_axi_awaddr,
+    output wire [               7:0] m_axi_awlen,
+    output wire [               2:0] m_axi_awsize,
+    output wire [               1:0] m_axi_awburst,
+    output wire                      m_axi_awlock,
+    output wire [               3:0] m_axi_awcache,
+    output wire [               2:0] m_axi_awprot,
+    output wire                      m_axi_awvalid,
+    input  wire                      m_axi_awready,
     output wire [  `DKD_MAXI_DW-1:0] m_axi_wdata,
     output wire [`DKD_MAXI_DW/8-1:0] m_axi_wstrb,
-    output wire                       m_axi_wlast,
-    output wire                       m_axi_wvalid,
-    input  wire                       m_axi_wready,
+    output wire                      m_axi_wlast,
+    output wire                      m_axi_wvalid,
+    input  wire                      m_axi_wready,
     input  wire [ `DKD_MAXI_IDW-1:0] m_axi_bid,
-    input  wire [                1:0] m_axi_bresp,
-    input  wire                       m_axi_bvalid,
-    output wire                       m_axi_bready,
+    input  wire [               1:0] m_axi_bresp,
+    input  wire                      m_axi_bvalid,
+    output wire                      m_axi_bready,
     output wire [ `DKD_MAXI_IDW-1:0] m_axi_arid,
-    output wire [  `DKD_AXI_AW-1:0] m_axi_araddr,
-    output wire [                7:0] m_axi_arlen,
-    output wire [                2:0] m_axi_arsize,
-    output wire [                1:0] m_axi_arburst,
-    output wire                       m_axi_arlock,
-    output wire [                3:0] m_axi_arcache,
-    output wire [                2:0] m_axi_arprot,
-    output wire                       m_axi_arvalid,
-    input  wire                       m_axi_arready,
+    output wire [   `DKD_AXI_AW-1:0] m_axi_araddr,
+    output wire [               7:0] m_axi_arlen,
+    output wire [               2:0] m_axi_arsize,
+    output wire [               1:0] m_axi_arburst,
+    output wire                      m_axi_arlock,
+    output wire [               3:0] m_axi_arcache,
+    output wire [               2:0] m_axi_arprot,
+    output wire                      m_axi_arvalid,
+    input  wire                      m_axi_arready,
     input  wire [ `DKD_MAXI_IDW-1:0] m_axi_rid,
     input  wire [  `DKD_MAXI_DW-1:0] m_axi_rdata,
-    input  wire [                1:0] m_axi_rresp,
-    input  wire                       m_axi_rlast,
-    input  wire                       m_axi_rvalid,
-    output wire                       m_axi_rready,
+    input  wire [               1:0] m_axi_rresp,
+    input  wire                      m_axi_rlast,
+    input  wire                      m_axi_rvalid,
+    output wire                      m_axi_rready,
 
     // axi4 slave, 64 bits, into both tcms
     input  wire [ `DKD_SAXI_IDW-1:0] s_axi_awid,
-    input  wire [  `DKD_AXI_AW-1:0] s_axi_awaddr,
-    input  wire [                7:0] s_axi_awlen,
-    input  wire [                2:0] s_axi_awsize,
-    input  wire [                1:0] s_axi_awburst,
-    input  wire                       s_axi_awvalid,
-    output wire                       s_axi_awready,
+    input  wire [   `DKD_AXI_AW-1:0] s_axi_awaddr,
+    input  wire [               7:0] s_axi_awlen,
+    input  wire [               2:0] s_axi_awsize,
+    input  wire [               1:0] s_axi_awburst,
+    input  wire                      s_axi_awvalid,
+    output wire                      s_axi_awready,
     input  wire [  `DKD_SAXI_DW-1:0] s_axi_wdata,
     input  wire [`DKD_SAXI_DW/8-1:0] s_axi_wstrb,
-    input  wire                       s_axi_wlast,
-    input  wire                       s_axi_wvalid,
-    output wire                       s_axi_wready,
+    input  wire                      s_axi_wlast,
+    input  wire                      s_axi_wvalid,
+    output wire                      s_axi_wready,
     output wire [ `DKD_SAXI_IDW-1:0] s_axi_bid,
-    output wire [                1:0] s_axi_bresp,
-    output wire                       s_axi_bvalid,
-    input  wire                       s_axi_bready,
+    output wire [               1:0] s_axi_bresp,
+    output wire                      s_axi_bvalid,
+    input  wire                      s_axi_bready,
     input  wire [ `DKD_SAXI_IDW-1:0] s_axi_arid,
-    input  wire [  `DKD_AXI_AW-1:0] s_axi_araddr,
-    input  wire [                7:0] s_axi_arlen,
-    input  wire [                2:0] s_axi_arsize,
-    input  wire [                1:0] s_axi_arburst,
-    input  wire                       s_axi_arvalid,
-    output wire                       s_axi_arready,
+    input  wire [   `DKD_AXI_AW-1:0] s_axi_araddr,
+    input  wire [               7:0] s_axi_arlen,
+    input  wire [               2:0] s_axi_arsize,
+    input  wire [               1:0] s_axi_arburst,
+    input  wire                      s_axi_arvalid,
+    output wire                      s_axi_arready,
     output wire [ `DKD_SAXI_IDW-1:0] s_axi_rid,
     output wire [  `DKD_SAXI_DW-1:0] s_axi_rdata,
-    output wire [                1:0] s_axi_rresp,
-    output wire                       s_axi_rlast,
-    output wire                       s_axi_rvalid,
-    input  wire                       s_axi_rready,
+    output wire [               1:0] s_axi_rresp,
+    output wire                      s_axi_rlast,
+    output wire                      s_axi_rvalid,
+    input  wire                      s_axi_rready,
 
     // apb slave, system registers
-    input  wire                       s_apb_psel,
-    input  wire                       s_apb_penable,
-    input  wire                       s_apb_pwrite,
-    input  wire [ `DKD_SYS_AW-1:0] s_apb_paddr,
-    input  wire [               31:0] s_apb_pwdata,
-    input  wire [                3:0] s_apb_pstrb,
-    output wire                       s_apb_pready,
-    output wire [               31:0] s_apb_prdata,
-    output wire                       s_apb_pslverr
+    input  wire                   s_apb_psel,
+    input  wire                   s_apb_penable,
+    input  wire                   s_apb_pwrite,
+    input  wire [`DKD_SYS_AW-1:0] s_apb_paddr,
+    input  wire [           31:0] s_apb_pwdata,
+    input  wire [            3:0] s_apb_pstrb,
+    output wire                   s_apb_pready,
+    output wire [           31:0] s_apb_prdata,
+    output wire                   s_apb_pslverr
 );
+
+  // frontend to merge
+  wire [                      `DKD_NCTX-1:0] fe_head_valid;
+  wire [                   `DKD_NCTX*32-1:0] fe_head_pc;
+  wire [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop;
+  wire [                      `DKD_NCTX-1:0] fe_head_pred_taken;
+  wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc;
+  wire [          `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info;
+  wire [                      `DKD_NCTX-1:0] mg_head_pop;
+  wire [                      `DKD_NCTX-1:0] fe_redirect_valid;
+  wire [                   `DKD_NCTX*32-1:0] fe_redirect_pc;
+
+  // branch prediction update
+  wire                                       bp_upd_valid;
+  wire [                     `DKD_CTX_W-1:0] bp_upd_ctx;
+  wire [                               31:0] bp_upd_pc;
+  wire                                       bp_upd_taken;
+  wire [                               31:0] bp_upd_target;
+  wire                                       bp_upd_is_call;
+  wire                                       bp_upd_is_ret;
+  wire                                       bp_upd_is_cond;
+  wire                                       bp_upd_mispredict;
+  wire [                    `DKD_PRED_W-1:0] bp_upd_info;
+
+  // issue bundle
+  wire [                     `DKD_NSLOT-1:0] is_valid;
+  wire [          `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx;
+  wire [                   `DKD_NSLOT*2-1:0] is_pos;
+  wire [          `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop;
+  wire [                  `DKD_NSLOT*32-1:0] is_pc;
+  wire [          `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq;
+  wire [                     `DKD_NSLOT-1:0] is_first;
+  wire [                     `DKD_NSLOT-1:0] is_last;
+  wire [                   `DKD_NSLOT*3-1:0] is_npos;
+  wire [                     `DKD_NSLOT-1:0] is_pred_taken;
+  wire [                  `DKD_NSLOT*32-1:0] is_pred_pc;
+  wire [         `DKD_NSLOT*`DKD_PRED_W-1:0] is_pred_info;
+
+  // flush and hazards
+  wire [                      `DKD_NCTX-1:0] fl_kill_all;
+  wire [                      `DKD_NCTX-1:0] fl_kill_young;
+  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq;
+  wire [                   `DKD_NCTX*32-1:0] wb_busy;
+  wire [                      `DKD_NCTX-1:0] ctx_serial_busy;
+  wire [                      `DKD_NCTX-1:0] irq_hold;
+  wire [                      `DKD_NCTX-1:0] div_busy;
+  wire [                    `DKD_NCTX*3-1:0] sb_free_cnt;
+  wire [                      `DKD_NCTX-1:0] sb_empty;
+  wire [                      `DKD_NCTX-1:0] dev_wr_idle;
+
+  // load/store request and response
+  wire                                       ls_valid;
+  wire [                     `DKD_CTX_W-1:0] ls_ctx;
+  wire [                     `DKD_SEQ_W-1:0] ls_seq;
+  wire [                      `DKD_OP_W-1:0] ls_op;
+  wire                                       ls_cmo;
+  wire [                               31:0] ls_base;
+  wire [                               31:0] ls_imm;
+  wire [                               31:0] ls_wdata;
+  wire                                       ls_primary;
+  wire                                       ls_ex2_valid;
+  wire                                       ls_ex2_done;
+  wire [                               31:0] ls_ex2_rdata;
+  wire                                       ls_ex2_wait;
+  wire                                       ls_ex2_fault;
+  wire [                   `DKD_CAUSE_W-1:0] ls_ex2_cause;
+  wire [                               31:0] ls_ex2_tval;
+  wire [                      `DKD_NCTX-1:0] ls_wb_done;
+  wire [                   `DKD_NCTX*32-1:0] ls_wb_rdata;
+  wire [                      `DKD_NCTX-1:0] ls_wb_fault;
+  wire [         `DKD_NCTX*`DKD_CAUSE_W-1:0] ls_wb_cause;
+  wire [                   `DKD_NCTX*32-1:0] ls_wb_tval;
+  wire [                      `DKD_NCTX-1:0] ls_wb_irrevocable;
+  wire [                      `DKD_NCTX-1:0] ls_wb_go;
+  wire [                      `DKD_NCTX-1:0] cm_valid;
+  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq;
+
+  // device and system register paths
+  wire                                       dr_valid;
+  wire                                       dr_ready;
+  wire [                     `DKD_CTX_W-1:0] dr_ctx;
+  wire                                       dr_primary;
+  wire [                               31:0] dr_addr;
+  wire [                                1:0] dr_size;
+  wire                                       drr_valid;
+  wire [                     `DKD_CTX_W-1:0] drr_ctx;
+  wire [                               31:0] drr_data;
+  wire                                       drr_err;
+  wire                                       dw_valid;
+  wire                                       dw_ready;
+  wire [                     `DKD_CTX_W-1:0] dw_ctx;
+  wire [                               31:0] dw_addr;
+  wire [                                1:0] dw_size;
+  wire [                               31:0] dw_data;
+  wire [                                3:0] dw_strb;
+  wire                                       dwr_valid;
+  wire [                     `DKD_CTX_W-1:0] dwr_ctx;
+  wire                                       dwr_err;
+  wire                                       sr_valid;
+  wire                                       sr_ready;
+  wire                                       sr_write;
+  wire [                    `DKD_SYS_AW-1:0] sr_addr;
+  wire [                               31:0] sr_wdata;
+  wire [                                3:0] sr_strb;
+  wire                                       sr_rvalid;
+  wire [                               31:0] sr_rdata;
+  wire                                       sr_err;
+  wire                                       buserr_set;
+  wire [                     `DKD_CTX_W-1:0] buserr_ctx;
+  wire [                               31:0] buserr_addr;
+
+  // tcm dma ports
+  wire                                       itcm_dma_req;
+  wire                                       itcm_dma_gnt;
+  wire                                       itcm_dma_we;
+  wire [                   `DKD_ITCM_AW-1:2] itcm_dma_addr;
+  wire [                               31:0] itcm_dma_wdata;
+  wire [                                3:0] itcm_dma_wstrb;
+  wire                                       itcm_dma_rvalid;
+  wire [                               31:0] itcm_dma_rdata;
+  wire                                       dtcm_dma_req;
+  wire                                       dtcm_dma_gnt;
+  wire                                       dtcm_dma_we;
+  wire [                   `DKD_DTCM_AW-1:2] dtcm_dma_addr;
+  wire [                               31:0] dtcm_dma_wdata;
+  wire [                                3:0] dtcm_dma_wstrb;
+  wire                                       dtcm_dma_rvalid;
+  wire [                               31:0] dtcm_dma_rdata;
+
+  // scheduler, interrupts and debug
+  wire [           `DKD_NCTX*`DKD_CST_W-1:0] ctx_state;
+  wire [                      `DKD_NCTX-1:0] ctx_fetch_en;
+  wire [                      `DKD_NCTX-1:0] ctx_issue_en;
+  wire [                     `DKD_CTX_W-1:0] primary_ctx;
+  wire                                       primary_valid;
+  wire [                      `DKD_NCTX-1:0] sched_start_valid;
+  wire [                   `DKD_NCTX*32-1:0] sched_start_pc;
+  wire [           `DKD_NCTX*`DKD_TID_W-1:0] ctx_tid;
+  wire [                      `DKD_NCTX-1:0] halt_req;
+  wire [                      `DKD_NCTX-1:0] wake;
+  wire [                      `DKD_NCTX-1:0] loc_sched;
+  wire [                      `DKD_NCTX-1:0] loc_buserr;
+  wire [                      `DKD_NCTX-1:0] halt_done;
+  wire [                      `DKD_NCTX-1:0] wfi_sleep;
+  wire [                   `DKD_NCTX*32-1:0] ctx_pc;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] prio;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level;
+  wire [                      `DKD_NCTX-1:0] ctx_irq_en;
+  wire                                       csr_primary_we;
+  wire [                     `DKD_CTX_W-1:0] csr_primary_wdata;
+  wire                                       apb_primary_we;
+  wire [                     `DKD_CTX_W-1:0] apb_primary_wdata;
+  wire [                      `DKD_NCTX-1:0] irq_req;
+  wire [                    `DKD_NCTX*7-1:0] irq_code;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio;
+  wire [                      `DKD_NCTX-1:0] irq_ack;
+  wire [                      `DKD_NCTX-1:0] irq_pending_any;
+  wire [                      `DKD_NCTX-1:0] dbg_halt_req;
+  wire [                      `DKD_NCTX-1:0] dbg_resume;
+  wire [                      `DKD_NCTX-1:0] dbg_pc_we;
+  wire [                               31:0] dbg_pc_wdata;
+
+  // counter events
+  wire [                     `DKD_NSLOT-1:0] cnt_issue;
+  wire                                       cnt_pstall;
+  wire [                      `DKD_NCTX-1:0] cnt_retire_pkt;
+  wire [                    `DKD_NCTX*3-1:0] cnt_retire_ops;
+
+  // ready queue is not built yet
+  wire [                                4:0] rq_count = 5'd0;
+
+  dkd_fetch u_fetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_head_valid     (fe_head_valid),
+      .fe_head_pc        (fe_head_pc),
+      .fe_head_uop       (fe_head_uop),
+      .fe_head_pred_taken(fe_head_pred_taken),
+      .fe_head_pred_pc   (fe_head_pred_pc),
+      .fe_head_pred_info (fe_head_pred_info),
+      .mg_head_pop       (mg_head_pop),
+      .fe_redirect_valid (fe_redirect_valid),
+      .fe_redirect_pc    (fe_redirect_pc),
+      .ctx_fetch_en      (ctx_fetch_en),
+      .primary_ctx       (primary_ctx),
+      .primary_valid     (primary_valid),
+      .bp_upd_valid      (bp_upd_valid),
+      .bp_upd_ctx        (bp_upd_ctx),
+      .bp_upd_pc         (bp_upd_pc),
+      .bp_upd_taken      (bp_upd_taken),
+      .bp_upd_target     (bp_upd_target),
+      .bp_upd_is_call    (bp_upd_is_call),
+      .bp_upd_is_ret     (bp_upd_is_ret),
+      .bp_upd_is_cond    (bp_upd_is_cond),
+      .bp_upd_mispredict (bp_upd_mispredict),
+      .bp_upd_info       (bp_upd_info),
+      .itcm_dma_req      (itcm_dma_req),
+      .itcm_dma_gnt      (itcm_dma_gnt),
+      .itcm_dma_we       (itcm_dma_we),
+      .itcm_dma_addr     (itcm_dma_addr),
+      .itcm_dma_wdata    (itcm_dma_wdata),
+      .itcm_dma_wstrb    (itcm_dma_wstrb),
+      .itcm_dma_rvalid   (itcm_dma_rvalid),
+      .itcm_dma_rdata    (itcm_dma_rdata)
+  );
+
+  dkd_merge u_merge (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_head_valid     (fe_head_valid),
+      .fe_head_pc        (fe_head_pc),
+      .fe_head_uop       (fe_head_uop),
+      .fe_head_pred_taken(fe_head_pred_taken),
+      .fe_head_pred_pc   (fe_head_pred_pc),
+      .fe_head_pred_info (fe_head_pred_info),
+      .fe_redirect_valid (fe_redirect_valid),
+      .mg_head_pop       (mg_head_pop),
+      .primary_ctx       (primary_ctx),
+      .primary_valid     (primary_valid),
+      .ctx_issue_en      (ctx_issue_en),
+      .prio              (prio),
+      .fl_kill_all       (fl_kill_all),
+      .fl_kill_young     (fl_kill_young),
+      .fl_seq            (fl_seq),
+      .sb_free_cnt       (sb_free_cnt),
+      .div_busy          (div_busy),
+      .wb_busy           (wb_busy),
+      .ctx_serial_busy   (ctx_serial_busy),
+      .irq_hold          (irq_hold),
+      .is_valid          (is_valid),
+      .is_ctx            (is_ctx),
+      .is_pos            (is_pos),
+      .is_uop            (is_uop),
+      .is_pc             (is_pc),
+      .is_seq            (is_seq),
+      .is_first          (is_first),
+      .is_last           (is_last),
+      .is_npos           (is_npos),
+      .is_pred_taken     (is_pred_taken),
+      .is_pred_pc        (is_pred_pc),
+      .is_pred_info      (is_pred_info),
+      .cnt_issue         (cnt_issue),
+      .cnt_pstall        (cnt_pstall)
+  );
+
+  dkd_pipe u_pipe (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .boot_addr        (boot_addr),
+      .is_valid         (is_valid),
+      .is_ctx           (is_ctx),
+      .is_pos           (is_pos),
+      .is_uop           (is_uop),
+      .is_pc            (is_pc),
+      .is_seq           (is_seq),
+      .is_first         (is_first),
+      .is_last          (is_last),
+      .is_npos          (is_npos),
+      .is_pred_taken    (is_pred_taken),
+      .is_pred_pc       (is_pred_pc),
+      .is_pred_info     (is_pred_info),
+      .fe_head_uop      (fe_head_uop),
+      .fe_redirect_valid(fe_redirect_valid),
+      .fe_redirect_pc   (fe_redirect_pc),
+      .bp_upd_valid     (bp_upd_valid),
+      .bp_upd_ctx       (bp_upd_ctx),
+      .bp_upd_pc        (bp_upd_pc),
+      .bp_upd_taken     (bp_upd_taken),
+      .bp_upd_target    (bp_upd_target),
+      .bp_upd_is_call   (bp_upd_is_call),
+      .bp_upd_is_ret    (bp_upd_is_ret),
+      .bp_upd_is_cond   (bp_upd_is_cond),
+      .bp_upd_mispredict(bp_upd_mispredict),
+      .bp_upd_info      (bp_upd_info),
+      .ls_valid         (ls_valid),
+      .ls_ctx           (ls_ctx),
+      .ls_seq           (ls_seq),
+      .ls_op            (ls_op),
+      .ls_cmo           (ls_cmo),
+      .ls_base          (ls_base),
+      .ls_imm           (ls_imm),
+      .ls_wdata         (ls_wdata),
+      .ls_primary       (ls_primary),
+      .ls_ex2_valid     (ls_ex2_valid),
+      .ls_ex2_done      (ls_ex2_done),
+      .ls_ex2_rdata     (ls_ex2_rdata),
+      .ls_ex2_wait      (ls_ex2_wait),
+      .ls_ex2_fault     (ls_ex2_fault),
+      .ls_ex2_cause     (ls_ex2_cause),
+      .ls_ex2_tval      (ls_ex2_tval),
+      .ls_wb_done       (ls_wb_done),
+      .ls_wb_rdata      (ls_wb_rdata),
+      .ls_wb_fault      (ls_wb_fault),
+      .ls_wb_cause      (ls_wb_cause),
+      .ls_wb_tval       (ls_wb_tval),
+      .ls_wb_irrevocable(ls_wb_irrevocable),
+      .ls_wb_go         (ls_wb_go),
+      .cm_valid         (cm_valid),
+      .cm_seq           (cm_seq),
+      .fl_kill_all      (fl_kill_all),
+      .fl_kill_young    (fl_kill_young),
+      .fl_seq           (fl_seq),
+      .wb_busy          (wb_busy),
+      .ctx_serial_busy  (ctx_serial_busy),
+      .irq_hold         (irq_hold),
+      .div_busy         (div_busy),
+      .irq_req          (irq_req),
+      .irq_code         (irq_code),
+      .irq_prio         (irq_prio),
+      .irq_ack          (irq_ack),
+      .loc_buserr       (loc_buserr),
+      .loc_sched        (loc_sched),
+      .ctx_state        (ctx_state),
+      .halt_req         (halt_req),
+      .wake             (wake),
+      .halt_done        (halt_done),
+      .wfi_sleep        (wfi_sleep),
+      .ctx_pc           (ctx_pc),
+      .sched_start_valid(sched_start_valid),
+      .sched_start_pc   (sched_start_pc),
+      .primary_ctx      (primary_ctx),
+      .primary_valid    (primary_valid),
+      .prio             (prio),
+      .ctx_level        (ctx_level),
+      .ctx_irq_en       (ctx_irq_en),
+      .csr_primary_we   (csr_primary_we),
+      .csr_primary_wdata(csr_primary_wdata),
+      .ctx_tid          (ctx_tid),
+      .cnt_retire_pkt   (cnt_retire_pkt),
+      .cnt_retire_ops   (cnt_retire_ops)
+  );
+
+  dkd_lsu u_lsu (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .primary_ctx      (primary_ctx),
+      .primary_valid    (primary_valid),
+      .ls_valid         (ls_valid),
+      .ls_ctx           (ls_ctx),
+      .ls_seq           (ls_seq),
+      .ls_op            (ls_op),
+      .ls_cmo           (ls_cmo),
+      .ls_base          (ls_base),
+      .ls_imm           (ls_imm),
+      .ls_wdata         (ls_wdata),
+      .ls_primary       (ls_primary),
+      .ls_ex2_valid     (ls_ex2_valid),
+      .ls_ex2_done      (ls_ex2_done),
+      .ls_ex2_rdata     (ls_ex2_rdata),
+      .ls_ex2_wait      (ls_ex2_wait),
+      .ls_ex2_fault     (ls_ex2_fault),
+      .ls_ex2_cause     (ls_ex2_cause),
+      .ls_ex2_tval      (ls_ex2_tval),
+      .ls_wb_done       (ls_wb_done),
+      .ls_wb_rdata      (ls_wb_rdata),
+      .ls_wb_fault      (ls_wb_fault),
+      .ls_wb_cause      (ls_wb_cause),
+      .ls_wb_tval       (ls_wb_tval),
+      .ls_wb_irrevocable(ls_wb_irrevocable),
+      .ls_wb_go         (ls_wb_go),
+      .cm_valid         (cm_valid),
+      .cm_seq           (cm_seq),
+      .fl_kill_all      (fl_kill_all),
+      .fl_kill_young    (fl_kill_young),
+      .fl_seq           (fl_seq),
+      .sb_free_cnt      (sb_free_cnt),
+      .sb_empty         (sb_empty),
+      .dev_wr_idle      (dev_wr_idle),
+      .dr_valid         (dr_valid),
+      .dr_ready         (dr_ready),
+      .dr_ctx           (dr_ctx),
+      .dr_primary       (dr_primary),
+      .dr_addr          (dr_addr),
+      .dr_size          (dr_size),
+      .drr_valid        (drr_valid),
+      .drr_ctx          (drr_ctx),
+      .drr_data         (drr_data),
+      .drr_err          (drr_err),
+      .dw_valid         (dw_valid),
+      .dw_ready         (dw_ready),
+      .dw_ctx           (dw_ctx),
+      .dw_addr          (dw_addr),
+      .dw_size          (dw_size),
+      .dw_data          (dw_data),
+      .dw_strb          (dw_strb),
+      .dwr_valid        (dwr_valid),
+      .dwr_ctx          (dwr_ctx),
+      .dwr_err          (dwr_err),
+      .sr_valid         (sr_valid),
+      .sr_ready         (sr_ready),
+      .sr_write         (sr_write),
+      .sr_addr          (sr_addr),
+      .sr_wdata         (sr_wdata),
+      .sr_strb          (sr_strb),
+      .sr_rvalid        (sr_rvalid),
+      .sr_rdata         (sr_rdata),
+      .sr_err           (sr_err),
+      .dtcm_dma_req     (dtcm_dma_req),
+      .dtcm_dma_gnt     (dtcm_dma_gnt),
+      .dtcm_dma_we      (dtcm_dma_we),
+      .dtcm_dma_addr    (dtcm_dma_addr),
+      .dtcm_dma_wdata   (dtcm_dma_wdata),
+      .dtcm_dma_wstrb   (dtcm_dma_wstrb),
+      .dtcm_dma_rvalid  (dtcm_dma_rvalid),
+      .dtcm_dma_rdata   (dtcm_dma_rdata),
+      .buserr_set       (buserr_set),
+      .buserr_ctx       (buserr_ctx),
+      .buserr_addr      (buserr_addr)
+  );
+
+  dkd_sched u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .boot_addr        (boot_addr),
+      .boot_run         (boot_run),
+      .csr_primary_we   (csr_primary_we),
+      .csr_primary_wdata(csr_primary_wdata),
+      .apb_primary_we   (apb_primary_we),
+      .apb_primary_wdata(apb_primary_wdata),
+      .dbg_halt_req     (dbg_halt_req),
+      .dbg_resume       (dbg_resume),
+      .dbg_pc_we        (dbg_pc_we),
+      .dbg_pc_wdata     (dbg_pc_wdata),
+      .halt_done        (halt_done),
+      .wfi_sleep        (wfi_sleep),
+      .irq_pending_any  (irq_pending_any),
+      .ctx_pc           (ctx_pc),
+      .ctx_state        (ctx_state),
+      .ctx_fetch_en     (ctx_fetch_en),
+      .ctx_issue_en     (ctx_issue_en),
+      .primary_ctx      (primary_ctx),
+      .primary_valid    (primary_valid),
+      .sched_start_valid(sched_start_valid),
+      .sched_start_pc   (sched_start_pc),
+      .ctx_tid          (ctx_tid),
+      .halt_req         (halt_req),
+      .wake             (wake),
+      .loc_sched        (loc_sched)
+  );
+
+  dkd_apb_regs u_apb_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .boot_run         (boot_run),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .sr_valid         (sr_valid),
+      .sr_ready         (sr_ready),
+      .sr_write         (sr_write),
+      .sr_addr          (sr_addr),
+      .sr_wdata         (sr_wdata),
+      .sr_strb          (sr_strb),
+      .sr_rvalid        (sr_rvalid),
+      .sr_rdata         (sr_rdata),
+      .sr_err           (sr_err),
+      .primary_ctx      (primary_ctx),
+      .apb_primary_we   (apb_primary_we),
+      .apb_primary_wdata(apb_primary_wdata),
+      .ctx_state        (ctx_state),
+      .rq_count         (rq_count),
+      .ctx_pc           (ctx_pc),
+      .loc_sched        (loc_sched),
+      .buserr_set       (buserr_set),
+      .buserr_ctx       (buserr_ctx),
+      .buserr_addr      (buserr_addr),
+      .loc_buserr       (loc_buserr),
+      .cnt_issue        (cnt_issue),
+      .cnt_pstall       (cnt_pstall),
+      .cnt_retire_pkt   (cnt_retire_pkt),
+      .cnt_retire_ops   (cnt_retire_ops),
+      .irq_src          (irq_src),
+      .irq_ack          (irq_ack),
+      .ctx_level        (ctx_level),
+      .ctx_irq_en       (ctx_irq_en),
+      .irq_req          (irq_req),
+      .irq_code         (irq_code),
+      .irq_prio         (irq_prio),
+      .irq_pending_any  (irq_pending_any),
+      .dbg_halt_req     (dbg_halt_req),
+      .dbg_resume       (dbg_resume),
+      .dbg_pc_we        (dbg_pc_we),
+      .dbg_pc_wdata     (dbg_pc_wdata)
+  );
+
+  dkd_axi_master u_axi_master (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dr_valid     (dr_valid),
+      .dr_ready     (dr_ready),
+      .dr_ctx       (dr_ctx),
+      .dr_primary   (dr_primary),
+      .dr_addr      (dr_addr),
+      .dr_size      (dr_size),
+      .drr_valid    (drr_valid),
+      .drr_ctx      (drr_ctx),
+      .drr_data     (drr_data),
+      .drr_err      (drr_err),
+      .dw_valid     (dw_valid),
+      .dw_ready     (dw_ready),
+      .dw_ctx       (dw_ctx),
+      .dw_addr      (dw_addr),
+      .dw_size      (dw_size),
+      .dw_data      (dw_data),
+      .dw_strb      (dw_strb),
+      .dwr_valid    (dwr_valid),
+      .dwr_ctx      (dwr_ctx),
+      .dwr_err      (dwr_err),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  dkd_axi_slave u_axi_slave (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .itcm_dma_req   (itcm_dma_req),
+      .itcm_dma_gnt   (itcm_dma_gnt),
+      .itcm_dma_we    (itcm_dma_we),
+      .itcm_dma_addr  (itcm_dma_addr),
+      .itcm_dma_wdata (itcm_dma_wdata),
+      .itcm_dma_wstrb (itcm_dma_wstrb),
+      .itcm_dma_rvalid(itcm_dma_rvalid),
+      .itcm_dma_rdata (itcm_dma_rdata),
+      .dtcm_dma_req   (dtcm_dma_req),
+      .dtcm_dma_gnt   (dtcm_dma_gnt),
+      .dtcm_dma_we    (dtcm_dma_we),
+      .dtcm_dma_addr  (dtcm_dma_addr),
+      .dtcm_dma_wdata (dtcm_dma_wdata),
+      .dtcm_dma_wstrb (dtcm_dma_wstrb),
+      .dtcm_dma_rvalid(dtcm_dma_rvalid),
+      .dtcm_dma_rdata (dtcm_dma_rdata),
+      .s_axi_awid     (s_axi_awid),
+      .s_axi_awaddr   (s_axi_awaddr),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_wdata    (s_axi_wdata),
+      .s_axi_wstrb    (s_axi_wstrb),
+      .s_axi_wlast    (s_axi_wlast),
+      .s_axi_wvalid   (s_axi_wvalid),
+      .s_axi_wready   (s_axi_wready),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .s_axi_arid     (s_axi_arid),
+      .s_axi_araddr   (s_axi_araddr),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_rlast    (s_axi_rlast),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready)
+  );
 
 endmodule
