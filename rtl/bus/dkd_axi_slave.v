@@ -1,0 +1,447 @@
+`include "dkd_defs.vh"
+
+module dkd_axi_slave (
+    input  wire                        clk,
+    input  wire                        rst_n,
+
+    // axi4 slave
+    input  wire [  `DKD_SAXI_IDW-1:0] s_axi_awid,
+    input  wire [    `DKD_AXI_AW-1:0] s_axi_awaddr,
+    input  wire [                 7:0] s_axi_awlen,
+    input  wire [                 2:0] s_axi_awsize,
+    input  wire [                 1:0] s_axi_awburst,
+    input  wire                        s_axi_awvalid,
+    output wire                        s_axi_awready,
+    input  wire [   `DKD_SAXI_DW-1:0] s_axi_wdata,
+    input  wire [ `DKD_SAXI_DW/8-1:0] s_axi_wstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the last beat is counted from awlen
+    input  wire                        s_axi_wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        s_axi_wvalid,
+    output wire                        s_axi_wready,
+    output wire [  `DKD_SAXI_IDW-1:0] s_axi_bid,
+    output wire [                 1:0] s_axi_bresp,
+    output wire                        s_axi_bvalid,
+    input  wire                        s_axi_bready,
+    input  wire [  `DKD_SAXI_IDW-1:0] s_axi_arid,
+    input  wire [    `DKD_AXI_AW-1:0] s_axi_araddr,
+    input  wire [                 7:0] s_axi_arlen,
+    input  wire [                 2:0] s_axi_arsize,
+    input  wire [                 1:0] s_axi_arburst,
+    input  wire                        s_axi_arvalid,
+    output wire                        s_axi_arready,
+    output wire [  `DKD_SAXI_IDW-1:0] s_axi_rid,
+    output wire [   `DKD_SAXI_DW-1:0] s_axi_rdata,
+    output wire [                 1:0] s_axi_rresp,
+    output wire                        s_axi_rlast,
+    output wire                        s_axi_rvalid,
+    input  wire                        s_axi_rready,
+
+    // i-tcm dma port
+    output wire                        itcm_dma_req,
+    input  wire                        itcm_dma_gnt,
+    output wire                        itcm_dma_we,
+    output wire [`DKD_ITCM_AW-1:2] itcm_dma_addr,
+    output wire [     `DKD_XLEN-1:0] itcm_dma_wdata,
+    output wire [                 3:0] itcm_dma_wstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // read data is taken one cycle after the grant, the checker compares rvalid
+    input  wire                        itcm_dma_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `DKD_XLEN-1:0] itcm_dma_rdata,
+
+    // d-tcm dma port
+    output wire                        dtcm_dma_req,
+    input  wire                        dtcm_dma_gnt,
+    output wire                        dtcm_dma_we,
+    output wire [`DKD_DTCM_AW-1:2] dtcm_dma_addr,
+    output wire [     `DKD_XLEN-1:0] dtcm_dma_wdata,
+    output wire [                 3:0] dtcm_dma_wstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // read data is taken one cycle after the grant, the checker compares rvalid
+    input  wire                        dtcm_dma_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `DKD_XLEN-1:0] dtcm_dma_rdata
+);
+
+  localparam integer IdW = `DKD_SAXI_IDW;
+  localparam integer DataW = `DKD_SAXI_DW;
+  localparam integer StrbW = DataW / 8;
+  localparam integer AddrW = `DKD_AXI_AW;
+  localparam integer Xlen = `DKD_XLEN;
+  localparam integer ItcmAw = `DKD_ITCM_AW;
+  localparam integer DtcmAw = `DKD_DTCM_AW;
+  localparam integer PageW = 12;
+  localparam integer WordAddrW = DtcmAw - 2;
+  localparam integer WqW = 1 + StrbW + DataW;
+  localparam integer WqDepth = 2;
+  localparam integer RqW = IdW + 1 + 2 + DataW;
+  localparam integer RqDepth = 4;
+  localparam integer CountW = 3;
+  localparam [2:0] SizeMax = 3'd3;
+  localparam [CountW-1:0] RqDepthWord = 3'd4;
+  localparam [AddrW-1:0] ItcmBase = `DKD_ITCM_BASE;
+  localparam [AddrW-1:0] DtcmBase = `DKD_DTCM_BASE;
+
+  // byte lanes 2^size wide from addr up to the end of its aligned container
+  function [StrbW-1:0] lane_mask;
+    input [2:0] addr;
+    input [2:0] size;
+    reg [3:0] first;
+    reg [3:0] limit;
+    reg [3:0] bytes;
+    integer lane;
+    begin
+      bytes = 4'd1 << size;
+      first = {1'b0, addr};
+      limit = ({1'b0, addr} & ~(bytes - 4'd1)) + bytes;
+      for (lane = 0; lane < StrbW; lane = lane + 1) begin
+        lane_mask[lane] = (lane[3:0] >= first) && (lane[3:0] < limit);
+      end
+    end
+  endfunction
+
+  // address of the next beat inside the 4 KB page
+  function [PageW-1:0] next_addr;
+    input [PageW-1:0] addr;
+    input [2:0] size;
+    input [1:0] burst;
+    input [PageW-1:0] wrap_mask;
+    reg [PageW-1:0] bytes;
+    reg [PageW-1:0] step;
+    begin
+      bytes = {{(PageW - 1) {1'b0}}, 1'b1} << size;
+      step  = (addr & ~(bytes - 1'b1)) + bytes;
+      if (burst == `DKD_AXI_BURST_FIXED) begin
+        next_addr = addr;
+      end else if (burst == `DKD_AXI_BURST_WRAP) begin
+        next_addr = (addr & ~wrap_mask) | (step & wrap_mask);
+      end else begin
+        next_addr = step;
+      end
+    end
+  endfunction
+
+  function [PageW-1:0] wrap_bytes_mask;
+    input [7:0] len;
+    input [2:0] size;
+    begin
+      wrap_bytes_mask = ({4'd0, len} << size) | (({{(PageW - 1) {1'b0}}, 1'b1} << size) - 1'b1);
+    end
+  endfunction
+
+  // target of a burst, bit 0 i-tcm and bit 1 d-tcm
+  wire [1:0] aw_region = {
+    s_axi_awaddr[AddrW-1:DtcmAw] == DtcmBase[AddrW-1:DtcmAw],
+    s_axi_awaddr[AddrW-1:ItcmAw] == ItcmBase[AddrW-1:ItcmAw]
+  };
+  wire [1:0] ar_region = {
+    s_axi_araddr[AddrW-1:DtcmAw] == DtcmBase[AddrW-1:DtcmAw],
+    s_axi_araddr[AddrW-1:ItcmAw] == ItcmBase[AddrW-1:ItcmAw]
+  };
+  wire [2:0] aw_size = (s_axi_awsize > SizeMax) ? SizeMax : s_axi_awsize;
+  wire [2:0] ar_size = (s_axi_arsize > SizeMax) ? SizeMax : s_axi_arsize;
+
+  // write burst state
+  reg              wr_busy_reg;
+  reg              wr_resp_reg;
+  reg  [  IdW-1:0] wr_id_reg;
+  reg  [DtcmAw-1:0] wr_addr_reg;
+  reg  [      2:0] wr_size_reg;
+  reg  [      1:0] wr_burst_reg;
+  reg  [PageW-1:0] wr_wrap_reg;
+  reg  [      1:0] wr_region_reg;
+  reg  [      7:0] wr_accept_left_reg;
+  reg              wr_accept_done_reg;
+  reg              wr_upper_reg;
+
+  wire             aw_go = s_axi_awvalid & s_axi_awready;
+
+  // write data queue
+  wire             wq_in_ready;
+  wire             wq_out_valid;
+  wire             wq_out_ready;
+  wire [  WqW-1:0] wq_out_data;
+  wire             w_go = s_axi_wvalid & s_axi_wready;
+  wire             w_last = (wr_accept_left_reg == 8'd0);
+
+  assign s_axi_awready = rst_n & ~wr_busy_reg & ~wr_resp_reg;
+  assign s_axi_wready  = rst_n & wr_busy_reg & ~wr_accept_done_reg & wq_in_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // occupancy is not needed for the write data
+  dkd_fifo #(
+      .WIDTH  (WqW),
+      .DEPTH  (WqDepth),
+      .COUNT_W(CountW)
+  ) u_wq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_go),
+      .in_ready (wq_in_ready),
+      .in_data  ({w_last, s_axi_wstrb, s_axi_wdata}),
+      .out_valid(wq_out_valid),
+      .out_ready(wq_out_ready),
+      .out_data (wq_out_data),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // write beat split into words, a word without strobes is skipped
+  wire [ DataW-1:0] wq_data = wq_out_data[DataW-1:0];
+  wire [ StrbW-1:0] wq_strb = wq_out_data[DataW+:StrbW] & lane_mask(wr_addr_reg[2:0], wr_size_reg);
+  wire              wq_last = wq_out_data[DataW+StrbW];
+  wire              wr_to_tcm = |wr_region_reg;
+  wire              wr_need_lower = wr_to_tcm & (|wq_strb[3:0]);
+  wire              wr_need_upper = wr_to_tcm & (|wq_strb[7:4]);
+  wire              wr_at_upper = wr_upper_reg | ~wr_need_lower;
+  wire              wr_want = wq_out_valid & (wr_at_upper ? wr_need_upper : 1'b1);
+  wire              wr_gnt;
+  wire              wr_beat_done = wq_out_valid
+                                 & (~wr_want | (wr_gnt & (wr_at_upper | ~wr_need_upper)));
+  wire [WordAddrW-1:0] wr_word_addr = {wr_addr_reg[DtcmAw-1:3], wr_at_upper};
+  wire [      Xlen-1:0] wr_word_data = wr_at_upper ? wq_data[DataW-1:Xlen] : wq_data[Xlen-1:0];
+  wire [           3:0] wr_word_strb = wr_at_upper ? wq_strb[7:4] : wq_strb[3:0];
+
+  assign wq_out_ready = wr_beat_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_busy_reg        <= 1'b0;
+      wr_resp_reg        <= 1'b0;
+      wr_accept_done_reg <= 1'b0;
+      wr_upper_reg       <= 1'b0;
+    end else begin
+      if (aw_go) begin
+        wr_busy_reg        <= 1'b1;
+        wr_accept_done_reg <= 1'b0;
+      end else if (wr_beat_done & wq_last) begin
+        wr_busy_reg <= 1'b0;
+      end
+      if (wr_beat_done & wq_last) begin
+        wr_resp_reg <= 1'b1;
+      end else if (s_axi_bvalid & s_axi_bready) begin
+        wr_resp_reg <= 1'b0;
+      end
+      if (w_go & w_last) begin
+        wr_accept_done_reg <= 1'b1;
+      end
+      if (wr_beat_done) begin
+        wr_upper_reg <= 1'b0;
+      end else if (wr_gnt & ~wr_at_upper) begin
+        wr_upper_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_go) begin
+      wr_id_reg          <= s_axi_awid;
+      wr_addr_reg        <= s_axi_awaddr[DtcmAw-1:0];
+      wr_size_reg        <= aw_size;
+      wr_burst_reg       <= s_axi_awburst;
+      wr_wrap_reg        <= wrap_bytes_mask(s_axi_awlen, aw_size);
+      wr_region_reg      <= aw_region;
+      wr_accept_left_reg <= s_axi_awlen;
+    end else begin
+      if (w_go) begin
+        wr_accept_left_reg <= wr_accept_left_reg - 8'd1;
+      end
+      if (wr_beat_done) begin
+        wr_addr_reg[PageW-1:0] <= next_addr(
+            wr_addr_reg[PageW-1:0], wr_size_reg, wr_burst_reg, wr_wrap_reg
+        );
+      end
+    end
+  end
+
+  assign s_axi_bvalid = rst_n & wr_resp_reg;
+  assign s_axi_bid    = wr_id_reg;
+  assign s_axi_bresp  = wr_to_tcm ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR;
+
+  // read burst state
+  reg              rd_busy_reg;
+  reg  [  IdW-1:0] rd_id_reg;
+  reg  [DtcmAw-1:0] rd_addr_reg;
+  reg  [      2:0] rd_size_reg;
+  reg  [      1:0] rd_burst_reg;
+  reg  [PageW-1:0] rd_wrap_reg;
+  reg  [      1:0] rd_region_reg;
+  reg  [      7:0] rd_left_reg;
+  reg              rd_upper_reg;
+  reg  [      1:0] rd_pending_reg;
+
+  wire             ar_go = s_axi_arvalid & s_axi_arready;
+  wire [CountW-1:0] rq_count;
+  wire             rq_push;
+
+  assign s_axi_arready = rst_n & ~rd_busy_reg;
+
+  // a beat starts only when the response queue has room for it
+  wire             rd_to_tcm = |rd_region_reg;
+  wire             rd_two_words = (rd_size_reg == SizeMax);
+  wire             rd_room = ({1'b0, rq_count} + {2'b00, rd_pending_reg}) < {1'b0, RqDepthWord};
+  wire             rd_start_ok = rd_upper_reg | rd_room;
+  wire             rd_at_upper = rd_two_words ? rd_upper_reg : rd_addr_reg[2];
+  wire             rd_last_word = ~rd_two_words | rd_upper_reg;
+  wire             rd_want = rd_busy_reg & rd_to_tcm & rd_start_ok;
+  wire             rd_gnt;
+  wire             rd_decerr_go = rd_busy_reg & ~rd_to_tcm & rd_room;
+  wire             rd_word_go = rd_gnt | rd_decerr_go;
+  wire             rd_beat_start = rd_word_go & ~rd_upper_reg;
+  wire             rd_beat_done = rd_word_go & rd_last_word;
+  wire             rd_burst_done = rd_beat_done & (rd_left_reg == 8'd0);
+  wire [WordAddrW-1:0] rd_word_addr = {rd_addr_reg[DtcmAw-1:3], rd_at_upper};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy_reg    <= 1'b0;
+      rd_upper_reg   <= 1'b0;
+      rd_pending_reg <= 2'd0;
+    end else begin
+      if (ar_go) begin
+        rd_busy_reg <= 1'b1;
+      end else if (rd_burst_done) begin
+        rd_busy_reg <= 1'b0;
+      end
+      if (rd_beat_done) begin
+        rd_upper_reg <= 1'b0;
+      end else if (rd_word_go) begin
+        rd_upper_reg <= 1'b1;
+      end
+      rd_pending_reg <= rd_pending_reg + {1'b0, rd_beat_start} - {1'b0, rq_push};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_go) begin
+      rd_id_reg     <= s_axi_arid;
+      rd_addr_reg   <= s_axi_araddr[DtcmAw-1:0];
+      rd_size_reg   <= ar_size;
+      rd_burst_reg  <= s_axi_arburst;
+      rd_wrap_reg   <= wrap_bytes_mask(s_axi_arlen, ar_size);
+      rd_region_reg <= ar_region;
+      rd_left_reg   <= s_axi_arlen;
+    end else if (rd_beat_done) begin
+      rd_addr_reg[PageW-1:0] <= next_addr(
+          rd_addr_reg[PageW-1:0], rd_size_reg, rd_burst_reg, rd_wrap_reg
+      );
+      rd_left_reg <= rd_left_reg - 8'd1;
+    end
+  end
+
+  // tcm ports, a request is held until granted and the other engine goes next
+  reg        itcm_wr_first_reg;
+  reg        dtcm_wr_first_reg;
+
+  wire       wr_itcm = wr_want & wr_region_reg[0];
+  wire       wr_dtcm = wr_want & wr_region_reg[1];
+  wire       rd_itcm = rd_want & rd_region_reg[0];
+  wire       rd_dtcm = rd_want & rd_region_reg[1];
+  wire       itcm_sel_wr = wr_itcm & (~rd_itcm | itcm_wr_first_reg);
+  wire       dtcm_sel_wr = wr_dtcm & (~rd_dtcm | dtcm_wr_first_reg);
+
+  assign wr_gnt = (itcm_dma_gnt & itcm_sel_wr) | (dtcm_dma_gnt & dtcm_sel_wr);
+  assign rd_gnt = (itcm_dma_gnt & rd_itcm & ~itcm_sel_wr) | (dtcm_dma_gnt & rd_dtcm & ~dtcm_sel_wr);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      itcm_wr_first_reg <= 1'b0;
+      dtcm_wr_first_reg <= 1'b0;
+    end else begin
+      if (itcm_dma_req) begin
+        itcm_wr_first_reg <= itcm_dma_gnt ? ~itcm_sel_wr : itcm_sel_wr;
+      end
+      if (dtcm_dma_req) begin
+        dtcm_wr_first_reg <= dtcm_dma_gnt ? ~dtcm_sel_wr : dtcm_sel_wr;
+      end
+    end
+  end
+
+  assign itcm_dma_req   = rst_n & (wr_itcm | rd_itcm);
+  assign itcm_dma_we    = itcm_sel_wr;
+  assign itcm_dma_addr  = itcm_sel_wr ? wr_word_addr[ItcmAw-3:0] : rd_word_addr[ItcmAw-3:0];
+  assign itcm_dma_wdata = wr_word_data;
+  assign itcm_dma_wstrb = wr_word_strb;
+
+  assign dtcm_dma_req   = rst_n & (wr_dtcm | rd_dtcm);
+  assign dtcm_dma_we    = dtcm_sel_wr;
+  assign dtcm_dma_addr  = dtcm_sel_wr ? wr_word_addr : rd_word_addr;
+  assign dtcm_dma_wdata = wr_word_data;
+  assign dtcm_dma_wstrb = wr_word_strb;
+
+  // read words return one cycle after the grant
+  reg            ret_valid_reg;
+  reg            ret_itcm_reg;
+  reg            ret_decerr_reg;
+  reg            ret_last_word_reg;
+  reg            ret_single_reg;
+  reg            ret_last_beat_reg;
+  reg  [IdW-1:0] ret_id_reg;
+  reg  [Xlen-1:0] ret_lower_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_valid_reg <= 1'b0;
+    end else begin
+      ret_valid_reg <= rd_word_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_word_go) begin
+      ret_itcm_reg      <= rd_region_reg[0];
+      ret_decerr_reg    <= ~rd_to_tcm;
+      ret_last_word_reg <= rd_last_word;
+      ret_single_reg    <= ~rd_two_words;
+      ret_last_beat_reg <= rd_left_reg == 8'd0;
+      ret_id_reg        <= rd_id_reg;
+    end
+  end
+
+  wire [Xlen-1:0] ret_word = ret_itcm_reg ? itcm_dma_rdata : dtcm_dma_rdata;
+
+  always @(posedge clk) begin
+    if (ret_valid_reg & ~ret_last_word_reg) begin
+      ret_lower_reg <= ret_word;
+    end
+  end
+
+  wire [DataW-1:0] ret_beat = ret_decerr_reg ? {DataW{1'b0}}
+                            : ret_single_reg ? {ret_word, ret_word} : {ret_word, ret_lower_reg};
+  wire [      1:0] ret_resp = ret_decerr_reg ? `DKD_AXI_RESP_DECERR : `DKD_AXI_RESP_OKAY;
+
+  assign rq_push = ret_valid_reg & ret_last_word_reg;
+
+  // read response queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the start credit keeps the queue from overflowing, the checker watches it
+  wire           rq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire           rq_out_valid;
+  wire [RqW-1:0] rq_out_data;
+
+  dkd_fifo #(
+      .WIDTH  (RqW),
+      .DEPTH  (RqDepth),
+      .COUNT_W(CountW)
+  ) u_rq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rq_push),
+      .in_ready (rq_in_ready),
+      .in_data  ({ret_id_reg, ret_last_beat_reg, ret_resp, ret_beat}),
+      .out_valid(rq_out_valid),
+      .out_ready(s_axi_rready & rst_n),
+      .out_data (rq_out_data),
+      .count    (rq_count)
+  );
+
+  assign s_axi_rvalid = rst_n & rq_out_valid;
+  assign s_axi_rdata  = rq_out_data[DataW-1:0];
+  assign s_axi_rresp  = rq_out_data[DataW+:2];
+  assign s_axi_rlast  = rq_out_data[DataW+2];
+  assign s_axi_rid    = rq_out_data[DataW+3+:IdW];
+
+endmodule
