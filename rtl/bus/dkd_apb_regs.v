@@ -1,68 +1,68 @@
 `include "dkd_defs.vh"
 
 module dkd_apb_regs (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              boot_run,
+    input wire clk,
+    input wire rst_n,
+    input wire boot_run,
 
     // apb slave
-    input  wire                              s_apb_psel,
-    input  wire                              s_apb_penable,
-    input  wire                              s_apb_pwrite,
-    input  wire [           `DKD_SYS_AW-1:0] s_apb_paddr,
-    input  wire [                      31:0] s_apb_pwdata,
-    input  wire [                       3:0] s_apb_pstrb,
-    output wire                              s_apb_pready,
-    output wire [                      31:0] s_apb_prdata,
-    output wire                              s_apb_pslverr,
+    input  wire                   s_apb_psel,
+    input  wire                   s_apb_penable,
+    input  wire                   s_apb_pwrite,
+    input  wire [`DKD_SYS_AW-1:0] s_apb_paddr,
+    input  wire [           31:0] s_apb_pwdata,
+    input  wire [            3:0] s_apb_pstrb,
+    output wire                   s_apb_pready,
+    output wire [           31:0] s_apb_prdata,
+    output wire                   s_apb_pslverr,
 
     // core path
-    input  wire                              sr_valid,
-    output wire                              sr_ready,
-    input  wire                              sr_write,
-    input  wire [           `DKD_SYS_AW-1:0] sr_addr,
-    input  wire [                      31:0] sr_wdata,
-    input  wire [                       3:0] sr_strb,
-    output wire                              sr_rvalid,
-    output wire [                      31:0] sr_rdata,
-    output wire                              sr_err,
+    input  wire                   sr_valid,
+    output wire                   sr_ready,
+    input  wire                   sr_write,
+    input  wire [`DKD_SYS_AW-1:0] sr_addr,
+    input  wire [           31:0] sr_wdata,
+    input  wire [            3:0] sr_strb,
+    output wire                   sr_rvalid,
+    output wire [           31:0] sr_rdata,
+    output wire                   sr_err,
 
     // scheduler
-    input  wire [            `DKD_CTX_W-1:0] primary_ctx,
-    output wire                              apb_primary_we,
-    output wire [            `DKD_CTX_W-1:0] apb_primary_wdata,
+    input  wire [          `DKD_CTX_W-1:0] primary_ctx,
+    output wire                            apb_primary_we,
+    output wire [          `DKD_CTX_W-1:0] apb_primary_wdata,
     input  wire [`DKD_NCTX*`DKD_CST_W-1:0] ctx_state,
-    input  wire [                       4:0] rq_count,
-    input  wire [  `DKD_NCTX*`DKD_XLEN-1:0] ctx_pc,
-    input  wire [             `DKD_NCTX-1:0] loc_sched,
+    input  wire [                     4:0] rq_count,
+    input  wire [ `DKD_NCTX*`DKD_XLEN-1:0] ctx_pc,
+    input  wire [           `DKD_NCTX-1:0] loc_sched,
 
     // bus-write errors
-    input  wire                              buserr_set,
-    input  wire [            `DKD_CTX_W-1:0] buserr_ctx,
-    input  wire [            `DKD_XLEN-1:0] buserr_addr,
-    output wire [             `DKD_NCTX-1:0] loc_buserr,
+    input  wire                  buserr_set,
+    input  wire [`DKD_CTX_W-1:0] buserr_ctx,
+    input  wire [ `DKD_XLEN-1:0] buserr_addr,
+    output wire [ `DKD_NCTX-1:0] loc_buserr,
 
     // counter events
-    input  wire [            `DKD_NSLOT-1:0] cnt_issue,
-    input  wire                              cnt_pstall,
-    input  wire [             `DKD_NCTX-1:0] cnt_retire_pkt,
-    input  wire [           `DKD_NCTX*3-1:0] cnt_retire_ops,
+    input wire [ `DKD_NSLOT-1:0] cnt_issue,
+    input wire                   cnt_pstall,
+    input wire [  `DKD_NCTX-1:0] cnt_retire_pkt,
+    input wire [`DKD_NCTX*3-1:0] cnt_retire_ops,
 
     // interrupts
-    input  wire [                      63:0] irq_src,
-    input  wire [             `DKD_NCTX-1:0] irq_ack,
+    input  wire [                     63:0] irq_src,
+    input  wire [            `DKD_NCTX-1:0] irq_ack,
     input  wire [`DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level,
-    input  wire [             `DKD_NCTX-1:0] ctx_irq_en,
-    output wire [             `DKD_NCTX-1:0] irq_req,
-    output wire [           `DKD_NCTX*7-1:0] irq_code,
+    input  wire [            `DKD_NCTX-1:0] ctx_irq_en,
+    output wire [            `DKD_NCTX-1:0] irq_req,
+    output wire [          `DKD_NCTX*7-1:0] irq_code,
     output wire [`DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio,
-    output wire [             `DKD_NCTX-1:0] irq_pending_any,
+    output wire [            `DKD_NCTX-1:0] irq_pending_any,
 
     // debug
-    output wire [             `DKD_NCTX-1:0] dbg_halt_req,
-    output wire [             `DKD_NCTX-1:0] dbg_resume,
-    output wire [             `DKD_NCTX-1:0] dbg_pc_we,
-    output wire [            `DKD_XLEN-1:0] dbg_pc_wdata
+    output wire [`DKD_NCTX-1:0] dbg_halt_req,
+    output wire [`DKD_NCTX-1:0] dbg_resume,
+    output wire [`DKD_NCTX-1:0] dbg_pc_we,
+    output wire [`DKD_XLEN-1:0] dbg_pc_wdata
 );
 
   localparam integer NumCtx = `DKD_NCTX;
@@ -80,37 +80,37 @@ module dkd_apb_regs (
   localparam [15:0] OffCtxState = `DKD_SR_CTX_STATE;
   localparam [15:0] OffRqCount = `DKD_SR_RQ_COUNT;
 
-  reg              apb_busy_reg;
+  reg               apb_busy_reg;
 
-  reg              req_valid_reg;
-  reg              req_apb_reg;
-  reg              req_write_reg;
-  reg  [AddrW-1:0] req_addr_reg;
-  reg  [     31:0] req_wdata_reg;
-  reg  [      3:0] req_strb_reg;
+  reg               req_valid_reg;
+  reg               req_apb_reg;
+  reg               req_write_reg;
+  reg  [ AddrW-1:0] req_addr_reg;
+  reg  [      31:0] req_wdata_reg;
+  reg  [       3:0] req_strb_reg;
 
-  reg              resp_valid_reg;
-  reg              resp_apb_reg;
-  reg  [     31:0] local_rdata_reg;
-  reg              local_err_reg;
+  reg               resp_valid_reg;
+  reg               resp_apb_reg;
+  reg  [      31:0] local_rdata_reg;
+  reg               local_err_reg;
 
-  reg              primary_we_reg;
-  reg  [ CtxW-1:0] primary_wdata_reg;
+  reg               primary_we_reg;
+  reg  [  CtxW-1:0] primary_wdata_reg;
   reg  [NumCtx-1:0] buserr_reg;
-  reg  [     31:0] buserr_addr_reg;
+  reg  [      31:0] buserr_addr_reg;
 
-  wire [     31:0] count_rdata;
-  wire             count_err;
-  wire [     31:0] intc_rdata;
-  wire             intc_err;
-  wire [     31:0] debug_rdata;
-  wire             debug_err;
+  wire [      31:0] count_rdata;
+  wire              count_err;
+  wire [      31:0] intc_rdata;
+  wire              intc_err;
+  wire [      31:0] debug_rdata;
+  wire              debug_err;
 
   // requesters, the core path first
-  wire apb_access = s_apb_psel & s_apb_penable & ~apb_busy_reg;
-  wire core_go = sr_valid & rst_n;
-  wire apb_go = apb_access & rst_n & ~sr_valid;
-  wire apb_done = resp_valid_reg & resp_apb_reg;
+  wire              apb_access = s_apb_psel & s_apb_penable & ~apb_busy_reg;
+  wire              core_go = sr_valid & rst_n;
+  wire              apb_go = apb_access & rst_n & ~sr_valid;
+  wire              apb_done = resp_valid_reg & resp_apb_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -144,24 +144,24 @@ module dkd_apb_regs (
 
   // local registers
   wire [7:0] offset = {req_addr_reg[7:2], 2'b00};
-  wire       in_local = req_valid_reg & (req_addr_reg[15:8] == LocalBase[15:8]);
-  wire       in_count = req_valid_reg & (req_addr_reg[15:8] == CountBase[15:8]);
-  wire       in_intc = req_valid_reg & (req_addr_reg[15:12] == IntcBase[15:12]);
-  wire       in_debug = req_valid_reg & (req_addr_reg[15:12] == DebugBase[15:12]);
-  wire       in_none = req_valid_reg & ~in_local & ~in_count & ~in_intc & ~in_debug;
-  wire       sel_id = (offset == OffId[7:0]);
-  wire       sel_primary = (offset == OffPrimary[7:0]);
-  wire       sel_buserr = (offset == OffBuserr[7:0]);
-  wire       sel_buserr_addr = (offset == OffBuserrAddr[7:0]);
-  wire       sel_ctx_state = (offset == OffCtxState[7:0]);
-  wire       sel_rq_count = (offset == OffRqCount[7:0]);
+  wire in_local = req_valid_reg & (req_addr_reg[15:8] == LocalBase[15:8]);
+  wire in_count = req_valid_reg & (req_addr_reg[15:8] == CountBase[15:8]);
+  wire in_intc = req_valid_reg & (req_addr_reg[15:12] == IntcBase[15:12]);
+  wire in_debug = req_valid_reg & (req_addr_reg[15:12] == DebugBase[15:12]);
+  wire in_none = req_valid_reg & ~in_local & ~in_count & ~in_intc & ~in_debug;
+  wire sel_id = (offset == OffId[7:0]);
+  wire sel_primary = (offset == OffPrimary[7:0]);
+  wire sel_buserr = (offset == OffBuserr[7:0]);
+  wire sel_buserr_addr = (offset == OffBuserrAddr[7:0]);
+  wire sel_ctx_state = (offset == OffCtxState[7:0]);
+  wire sel_rq_count = (offset == OffRqCount[7:0]);
   wire       local_mapped = sel_id | sel_primary | sel_buserr | sel_buserr_addr | sel_ctx_state
                           | sel_rq_count;
-  wire       local_read_only = sel_id | sel_buserr_addr | sel_ctx_state | sel_rq_count;
-  wire       local_we = in_local & req_write_reg & req_strb_reg[0];
+  wire local_read_only = sel_id | sel_buserr_addr | sel_ctx_state | sel_rq_count;
+  wire local_we = in_local & req_write_reg & req_strb_reg[0];
 
-  reg  [31:0] local_read;
-  reg  [31:0] ctx_state_word;
+  reg [31:0] local_read;
+  reg [31:0] ctx_state_word;
   integer i;
 
   always @* begin

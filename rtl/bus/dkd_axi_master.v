@@ -1,75 +1,75 @@
 `include "dkd_defs.vh"
 
 module dkd_axi_master (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // device reads
-    input  wire                       dr_valid,
-    output wire                       dr_ready,
-    input  wire [     `DKD_CTX_W-1:0] dr_ctx,
-    input  wire                       dr_primary,
-    input  wire [    `DKD_XLEN-1:0] dr_addr,
-    input  wire [                1:0] dr_size,
-    output wire                       drr_valid,
-    output wire [     `DKD_CTX_W-1:0] drr_ctx,
-    output wire [    `DKD_XLEN-1:0] drr_data,
-    output wire                       drr_err,
+    input  wire                  dr_valid,
+    output wire                  dr_ready,
+    input  wire [`DKD_CTX_W-1:0] dr_ctx,
+    input  wire                  dr_primary,
+    input  wire [ `DKD_XLEN-1:0] dr_addr,
+    input  wire [           1:0] dr_size,
+    output wire                  drr_valid,
+    output wire [`DKD_CTX_W-1:0] drr_ctx,
+    output wire [ `DKD_XLEN-1:0] drr_data,
+    output wire                  drr_err,
 
     // device writes
-    input  wire                       dw_valid,
-    output wire                       dw_ready,
-    input  wire [     `DKD_CTX_W-1:0] dw_ctx,
-    input  wire [    `DKD_XLEN-1:0] dw_addr,
-    input  wire [                1:0] dw_size,
-    input  wire [    `DKD_XLEN-1:0] dw_data,
-    input  wire [                3:0] dw_strb,
-    output wire                       dwr_valid,
-    output wire [     `DKD_CTX_W-1:0] dwr_ctx,
-    output wire                       dwr_err,
+    input  wire                  dw_valid,
+    output wire                  dw_ready,
+    input  wire [`DKD_CTX_W-1:0] dw_ctx,
+    input  wire [ `DKD_XLEN-1:0] dw_addr,
+    input  wire [           1:0] dw_size,
+    input  wire [ `DKD_XLEN-1:0] dw_data,
+    input  wire [           3:0] dw_strb,
+    output wire                  dwr_valid,
+    output wire [`DKD_CTX_W-1:0] dwr_ctx,
+    output wire                  dwr_err,
 
     // axi4 master
     output wire [ `DKD_MAXI_IDW-1:0] m_axi_awid,
     output wire [   `DKD_AXI_AW-1:0] m_axi_awaddr,
-    output wire [                7:0] m_axi_awlen,
-    output wire [                2:0] m_axi_awsize,
-    output wire [                1:0] m_axi_awburst,
-    output wire                       m_axi_awlock,
-    output wire [                3:0] m_axi_awcache,
-    output wire [                2:0] m_axi_awprot,
-    output wire                       m_axi_awvalid,
-    input  wire                       m_axi_awready,
+    output wire [               7:0] m_axi_awlen,
+    output wire [               2:0] m_axi_awsize,
+    output wire [               1:0] m_axi_awburst,
+    output wire                      m_axi_awlock,
+    output wire [               3:0] m_axi_awcache,
+    output wire [               2:0] m_axi_awprot,
+    output wire                      m_axi_awvalid,
+    input  wire                      m_axi_awready,
     output wire [  `DKD_MAXI_DW-1:0] m_axi_wdata,
     output wire [`DKD_MAXI_DW/8-1:0] m_axi_wstrb,
-    output wire                       m_axi_wlast,
-    output wire                       m_axi_wvalid,
-    input  wire                       m_axi_wready,
+    output wire                      m_axi_wlast,
+    output wire                      m_axi_wvalid,
+    input  wire                      m_axi_wready,
     input  wire [ `DKD_MAXI_IDW-1:0] m_axi_bid,
     /* verilator lint_off UNUSEDSIGNAL */
     // bit 1 alone tells SLVERR and DECERR from OKAY
-    input  wire [                1:0] m_axi_bresp,
+    input  wire [               1:0] m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       m_axi_bvalid,
-    output wire                       m_axi_bready,
+    input  wire                      m_axi_bvalid,
+    output wire                      m_axi_bready,
     output wire [ `DKD_MAXI_IDW-1:0] m_axi_arid,
     output wire [   `DKD_AXI_AW-1:0] m_axi_araddr,
-    output wire [                7:0] m_axi_arlen,
-    output wire [                2:0] m_axi_arsize,
-    output wire [                1:0] m_axi_arburst,
-    output wire                       m_axi_arlock,
-    output wire [                3:0] m_axi_arcache,
-    output wire [                2:0] m_axi_arprot,
-    output wire                       m_axi_arvalid,
-    input  wire                       m_axi_arready,
+    output wire [               7:0] m_axi_arlen,
+    output wire [               2:0] m_axi_arsize,
+    output wire [               1:0] m_axi_arburst,
+    output wire                      m_axi_arlock,
+    output wire [               3:0] m_axi_arcache,
+    output wire [               2:0] m_axi_arprot,
+    output wire                      m_axi_arvalid,
+    input  wire                      m_axi_arready,
     input  wire [ `DKD_MAXI_IDW-1:0] m_axi_rid,
     input  wire [  `DKD_MAXI_DW-1:0] m_axi_rdata,
     /* verilator lint_off UNUSEDSIGNAL */
     // every read is a single beat, so rlast carries nothing new
-    input  wire [                1:0] m_axi_rresp,
-    input  wire                       m_axi_rlast,
+    input  wire [               1:0] m_axi_rresp,
+    input  wire                      m_axi_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       m_axi_rvalid,
-    output wire                       m_axi_rready
+    input  wire                      m_axi_rvalid,
+    output wire                      m_axi_rready
 );
 
   localparam integer CtxW = `DKD_CTX_W;
@@ -82,36 +82,38 @@ module dkd_axi_master (
   localparam integer ReqW = AddrW + SizeW;
   localparam integer TagW = CtxW + LaneW;
   localparam integer WordW = Xlen + 4 + LaneW;
-  localparam integer ReqDepth = 2;
+  // every context has at most one device read in flight, so a request queue of
+  // four never refuses a read and a secondary read never holds up the primary's
+  localparam integer ReqDepth = 4;
   localparam integer TagDepth = 4;
   localparam integer QueueCountW = 3;
   localparam [IdW-1:0] IdPdev = `DKD_RID_PDEV;
   localparam [IdW-1:0] IdSdev = `DKD_RID_SDEV;
   localparam [IdW-1:0] IdWdev = `DKD_WID_DEV;
 
-  // read requests: one queue per requester and a tag queue per read id
-  wire             pdev_req_in_ready;
-  wire             pdev_req_out_valid;
-  wire             pdev_req_out_ready;
-  wire [ ReqW-1:0] pdev_req_out_data;
-  wire             pdev_tag_in_ready;
-  wire             pdev_tag_out_valid;
-  wire             pdev_tag_out_ready;
-  wire [ TagW-1:0] pdev_tag_out_data;
+  // read requests, one queue per requester and one tag queue per read id
+  wire            pdev_req_in_ready;
+  wire            pdev_req_out_valid;
+  wire            pdev_req_out_ready;
+  wire [ReqW-1:0] pdev_req_out_data;
+  wire            pdev_tag_in_ready;
+  wire            pdev_tag_out_valid;
+  wire            pdev_tag_out_ready;
+  wire [TagW-1:0] pdev_tag_out_data;
 
-  wire             sdev_req_in_ready;
-  wire             sdev_req_out_valid;
-  wire             sdev_req_out_ready;
-  wire [ ReqW-1:0] sdev_req_out_data;
-  wire             sdev_tag_in_ready;
-  wire             sdev_tag_out_valid;
-  wire             sdev_tag_out_ready;
-  wire [ TagW-1:0] sdev_tag_out_data;
+  wire            sdev_req_in_ready;
+  wire            sdev_req_out_valid;
+  wire            sdev_req_out_ready;
+  wire [ReqW-1:0] sdev_req_out_data;
+  wire            sdev_tag_in_ready;
+  wire            sdev_tag_out_valid;
+  wire            sdev_tag_out_ready;
+  wire [TagW-1:0] sdev_tag_out_data;
 
-  wire [ ReqW-1:0] read_req = {dr_addr, dr_size};
-  wire [ TagW-1:0] read_tag = {dr_addr[3:2], dr_ctx};
-  wire             pdev_in = dr_valid & dr_primary;
-  wire             sdev_in = dr_valid & ~dr_primary;
+  wire [ReqW-1:0] read_req = {dr_addr, dr_size};
+  wire [TagW-1:0] read_tag = {dr_addr[3:2], dr_ctx};
+  wire            pdev_in = dr_valid & dr_primary;
+  wire            sdev_in = dr_valid & ~dr_primary;
 
   assign dr_ready = rst_n & (dr_primary ? (pdev_req_in_ready & pdev_tag_in_ready)
                                         : (sdev_req_in_ready & sdev_tag_in_ready));
@@ -235,13 +237,13 @@ module dkd_axi_master (
   assign sdev_tag_out_ready = r_sdev;
   assign m_axi_rready       = rst_n;
 
-  wire [TagW-1:0] r_tag = r_pdev ? pdev_tag_out_data : sdev_tag_out_data;
+  wire [ TagW-1:0] r_tag = r_pdev ? pdev_tag_out_data : sdev_tag_out_data;
   wire [LaneW-1:0] r_lane = r_tag[CtxW+:LaneW];
 
-  reg             drr_valid_reg;
-  reg [ CtxW-1:0] drr_ctx_reg;
-  reg [ Xlen-1:0] drr_data_reg;
-  reg             drr_err_reg;
+  reg              drr_valid_reg;
+  reg  [ CtxW-1:0] drr_ctx_reg;
+  reg  [ Xlen-1:0] drr_data_reg;
+  reg              drr_err_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -264,7 +266,7 @@ module dkd_axi_master (
   assign drr_data  = drr_data_reg;
   assign drr_err   = drr_err_reg;
 
-  // device writes: address, data and response queues filled together
+  // device writes, the address, data and response queues fill together
   wire             aw_in_ready;
   wire             aw_out_valid;
   wire [ ReqW-1:0] aw_out_data;

@@ -1,68 +1,68 @@
 `include "dkd_defs.vh"
 
 module dkd_axi_slave (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // axi4 slave
-    input  wire [  `DKD_SAXI_IDW-1:0] s_axi_awid,
-    input  wire [    `DKD_AXI_AW-1:0] s_axi_awaddr,
-    input  wire [                 7:0] s_axi_awlen,
-    input  wire [                 2:0] s_axi_awsize,
-    input  wire [                 1:0] s_axi_awburst,
-    input  wire                        s_axi_awvalid,
-    output wire                        s_axi_awready,
-    input  wire [   `DKD_SAXI_DW-1:0] s_axi_wdata,
-    input  wire [ `DKD_SAXI_DW/8-1:0] s_axi_wstrb,
+    input  wire [ `DKD_SAXI_IDW-1:0] s_axi_awid,
+    input  wire [   `DKD_AXI_AW-1:0] s_axi_awaddr,
+    input  wire [               7:0] s_axi_awlen,
+    input  wire [               2:0] s_axi_awsize,
+    input  wire [               1:0] s_axi_awburst,
+    input  wire                      s_axi_awvalid,
+    output wire                      s_axi_awready,
+    input  wire [  `DKD_SAXI_DW-1:0] s_axi_wdata,
+    input  wire [`DKD_SAXI_DW/8-1:0] s_axi_wstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // the last beat is counted from awlen
-    input  wire                        s_axi_wlast,
+    input  wire                      s_axi_wlast,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                        s_axi_wvalid,
-    output wire                        s_axi_wready,
-    output wire [  `DKD_SAXI_IDW-1:0] s_axi_bid,
-    output wire [                 1:0] s_axi_bresp,
-    output wire                        s_axi_bvalid,
-    input  wire                        s_axi_bready,
-    input  wire [  `DKD_SAXI_IDW-1:0] s_axi_arid,
-    input  wire [    `DKD_AXI_AW-1:0] s_axi_araddr,
-    input  wire [                 7:0] s_axi_arlen,
-    input  wire [                 2:0] s_axi_arsize,
-    input  wire [                 1:0] s_axi_arburst,
-    input  wire                        s_axi_arvalid,
-    output wire                        s_axi_arready,
-    output wire [  `DKD_SAXI_IDW-1:0] s_axi_rid,
-    output wire [   `DKD_SAXI_DW-1:0] s_axi_rdata,
-    output wire [                 1:0] s_axi_rresp,
-    output wire                        s_axi_rlast,
-    output wire                        s_axi_rvalid,
-    input  wire                        s_axi_rready,
+    input  wire                      s_axi_wvalid,
+    output wire                      s_axi_wready,
+    output wire [ `DKD_SAXI_IDW-1:0] s_axi_bid,
+    output wire [               1:0] s_axi_bresp,
+    output wire                      s_axi_bvalid,
+    input  wire                      s_axi_bready,
+    input  wire [ `DKD_SAXI_IDW-1:0] s_axi_arid,
+    input  wire [   `DKD_AXI_AW-1:0] s_axi_araddr,
+    input  wire [               7:0] s_axi_arlen,
+    input  wire [               2:0] s_axi_arsize,
+    input  wire [               1:0] s_axi_arburst,
+    input  wire                      s_axi_arvalid,
+    output wire                      s_axi_arready,
+    output wire [ `DKD_SAXI_IDW-1:0] s_axi_rid,
+    output wire [  `DKD_SAXI_DW-1:0] s_axi_rdata,
+    output wire [               1:0] s_axi_rresp,
+    output wire                      s_axi_rlast,
+    output wire                      s_axi_rvalid,
+    input  wire                      s_axi_rready,
 
     // i-tcm dma port
-    output wire                        itcm_dma_req,
-    input  wire                        itcm_dma_gnt,
-    output wire                        itcm_dma_we,
+    output wire                    itcm_dma_req,
+    input  wire                    itcm_dma_gnt,
+    output wire                    itcm_dma_we,
     output wire [`DKD_ITCM_AW-1:2] itcm_dma_addr,
-    output wire [     `DKD_XLEN-1:0] itcm_dma_wdata,
-    output wire [                 3:0] itcm_dma_wstrb,
+    output wire [   `DKD_XLEN-1:0] itcm_dma_wdata,
+    output wire [             3:0] itcm_dma_wstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // read data is taken one cycle after the grant, the checker compares rvalid
-    input  wire                        itcm_dma_rvalid,
+    input  wire                    itcm_dma_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [     `DKD_XLEN-1:0] itcm_dma_rdata,
+    input  wire [   `DKD_XLEN-1:0] itcm_dma_rdata,
 
     // d-tcm dma port
-    output wire                        dtcm_dma_req,
-    input  wire                        dtcm_dma_gnt,
-    output wire                        dtcm_dma_we,
+    output wire                    dtcm_dma_req,
+    input  wire                    dtcm_dma_gnt,
+    output wire                    dtcm_dma_we,
     output wire [`DKD_DTCM_AW-1:2] dtcm_dma_addr,
-    output wire [     `DKD_XLEN-1:0] dtcm_dma_wdata,
-    output wire [                 3:0] dtcm_dma_wstrb,
+    output wire [   `DKD_XLEN-1:0] dtcm_dma_wdata,
+    output wire [             3:0] dtcm_dma_wstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // read data is taken one cycle after the grant, the checker compares rvalid
-    input  wire                        dtcm_dma_rvalid,
+    input  wire                    dtcm_dma_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [     `DKD_XLEN-1:0] dtcm_dma_rdata
+    input  wire [   `DKD_XLEN-1:0] dtcm_dma_rdata
 );
 
   localparam integer IdW = `DKD_SAXI_IDW;
@@ -85,7 +85,7 @@ module dkd_axi_slave (
   localparam [AddrW-1:0] DtcmBase = `DKD_DTCM_BASE;
 
   // byte lanes 2^size wide from addr up to the end of its aligned container
-  function [StrbW-1:0] lane_mask;
+  function automatic [StrbW-1:0] lane_mask;
     input [2:0] addr;
     input [2:0] size;
     reg [3:0] first;
@@ -103,7 +103,7 @@ module dkd_axi_slave (
   endfunction
 
   // address of the next beat inside the 4 KB page
-  function [PageW-1:0] next_addr;
+  function automatic [PageW-1:0] next_addr;
     input [PageW-1:0] addr;
     input [2:0] size;
     input [1:0] burst;
@@ -123,7 +123,7 @@ module dkd_axi_slave (
     end
   endfunction
 
-  function [PageW-1:0] wrap_bytes_mask;
+  function automatic [PageW-1:0] wrap_bytes_mask;
     input [7:0] len;
     input [2:0] size;
     begin
@@ -144,27 +144,27 @@ module dkd_axi_slave (
   wire [2:0] ar_size = (s_axi_arsize > SizeMax) ? SizeMax : s_axi_arsize;
 
   // write burst state
-  reg              wr_busy_reg;
-  reg              wr_resp_reg;
-  reg  [  IdW-1:0] wr_id_reg;
-  reg  [DtcmAw-1:0] wr_addr_reg;
-  reg  [      2:0] wr_size_reg;
-  reg  [      1:0] wr_burst_reg;
-  reg  [PageW-1:0] wr_wrap_reg;
-  reg  [      1:0] wr_region_reg;
-  reg  [      7:0] wr_accept_left_reg;
-  reg              wr_accept_done_reg;
-  reg              wr_upper_reg;
+  reg wr_busy_reg;
+  reg wr_resp_reg;
+  reg [IdW-1:0] wr_id_reg;
+  reg [DtcmAw-1:0] wr_addr_reg;
+  reg [2:0] wr_size_reg;
+  reg [1:0] wr_burst_reg;
+  reg [PageW-1:0] wr_wrap_reg;
+  reg [1:0] wr_region_reg;
+  reg [7:0] wr_accept_left_reg;
+  reg wr_accept_done_reg;
+  reg wr_upper_reg;
 
-  wire             aw_go = s_axi_awvalid & s_axi_awready;
+  wire aw_go = s_axi_awvalid & s_axi_awready;
 
   // write data queue
-  wire             wq_in_ready;
-  wire             wq_out_valid;
-  wire             wq_out_ready;
-  wire [  WqW-1:0] wq_out_data;
-  wire             w_go = s_axi_wvalid & s_axi_wready;
-  wire             w_last = (wr_accept_left_reg == 8'd0);
+  wire wq_in_ready;
+  wire wq_out_valid;
+  wire wq_out_ready;
+  wire [WqW-1:0] wq_out_data;
+  wire w_go = s_axi_wvalid & s_axi_wready;
+  wire w_last = (wr_accept_left_reg == 8'd0);
 
   assign s_axi_awready = rst_n & ~wr_busy_reg & ~wr_resp_reg;
   assign s_axi_wready  = rst_n & wr_busy_reg & ~wr_accept_done_reg & wq_in_ready;
@@ -189,20 +189,19 @@ module dkd_axi_slave (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // write beat split into words, a word without strobes is skipped
-  wire [ DataW-1:0] wq_data = wq_out_data[DataW-1:0];
-  wire [ StrbW-1:0] wq_strb = wq_out_data[DataW+:StrbW] & lane_mask(wr_addr_reg[2:0], wr_size_reg);
-  wire              wq_last = wq_out_data[DataW+StrbW];
-  wire              wr_to_tcm = |wr_region_reg;
-  wire              wr_need_lower = wr_to_tcm & (|wq_strb[3:0]);
-  wire              wr_need_upper = wr_to_tcm & (|wq_strb[7:4]);
-  wire              wr_at_upper = wr_upper_reg | ~wr_need_lower;
-  wire              wr_want = wq_out_valid & (wr_at_upper ? wr_need_upper : 1'b1);
-  wire              wr_gnt;
-  wire              wr_beat_done = wq_out_valid
-                                 & (~wr_want | (wr_gnt & (wr_at_upper | ~wr_need_upper)));
+  wire [DataW-1:0] wq_data = wq_out_data[DataW-1:0];
+  wire [StrbW-1:0] wq_strb = wq_out_data[DataW+:StrbW] & lane_mask(wr_addr_reg[2:0], wr_size_reg);
+  wire wq_last = wq_out_data[DataW+StrbW];
+  wire wr_to_tcm = |wr_region_reg;
+  wire wr_need_lower = wr_to_tcm & (|wq_strb[3:0]);
+  wire wr_need_upper = wr_to_tcm & (|wq_strb[7:4]);
+  wire wr_at_upper = wr_upper_reg | ~wr_need_lower;
+  wire wr_want = wq_out_valid & (wr_at_upper ? wr_need_upper : 1'b1);
+  wire wr_gnt;
+  wire wr_beat_done = wq_out_valid & (~wr_want | (wr_gnt & (wr_at_upper | ~wr_need_upper)));
   wire [WordAddrW-1:0] wr_word_addr = {wr_addr_reg[DtcmAw-1:3], wr_at_upper};
-  wire [      Xlen-1:0] wr_word_data = wr_at_upper ? wq_data[DataW-1:Xlen] : wq_data[Xlen-1:0];
-  wire [           3:0] wr_word_strb = wr_at_upper ? wq_strb[7:4] : wq_strb[3:0];
+  wire [Xlen-1:0] wr_word_data = wr_at_upper ? wq_data[DataW-1:Xlen] : wq_data[Xlen-1:0];
+  wire [3:0] wr_word_strb = wr_at_upper ? wq_strb[7:4] : wq_strb[3:0];
 
   assign wq_out_ready = wr_beat_done;
 
@@ -249,9 +248,8 @@ module dkd_axi_slave (
         wr_accept_left_reg <= wr_accept_left_reg - 8'd1;
       end
       if (wr_beat_done) begin
-        wr_addr_reg[PageW-1:0] <= next_addr(
-            wr_addr_reg[PageW-1:0], wr_size_reg, wr_burst_reg, wr_wrap_reg
-        );
+        wr_addr_reg[PageW-1:0] <=
+            next_addr(wr_addr_reg[PageW-1:0], wr_size_reg, wr_burst_reg, wr_wrap_reg);
       end
     end
   end
@@ -261,37 +259,37 @@ module dkd_axi_slave (
   assign s_axi_bresp  = wr_to_tcm ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR;
 
   // read burst state
-  reg              rd_busy_reg;
-  reg  [  IdW-1:0] rd_id_reg;
+  reg               rd_busy_reg;
+  reg  [   IdW-1:0] rd_id_reg;
   reg  [DtcmAw-1:0] rd_addr_reg;
-  reg  [      2:0] rd_size_reg;
-  reg  [      1:0] rd_burst_reg;
-  reg  [PageW-1:0] rd_wrap_reg;
-  reg  [      1:0] rd_region_reg;
-  reg  [      7:0] rd_left_reg;
-  reg              rd_upper_reg;
-  reg  [      1:0] rd_pending_reg;
+  reg  [       2:0] rd_size_reg;
+  reg  [       1:0] rd_burst_reg;
+  reg  [ PageW-1:0] rd_wrap_reg;
+  reg  [       1:0] rd_region_reg;
+  reg  [       7:0] rd_left_reg;
+  reg               rd_upper_reg;
+  reg  [       1:0] rd_pending_reg;
 
-  wire             ar_go = s_axi_arvalid & s_axi_arready;
+  wire              ar_go = s_axi_arvalid & s_axi_arready;
   wire [CountW-1:0] rq_count;
-  wire             rq_push;
+  wire              rq_push;
 
   assign s_axi_arready = rst_n & ~rd_busy_reg;
 
   // a beat starts only when the response queue has room for it
-  wire             rd_to_tcm = |rd_region_reg;
-  wire             rd_two_words = (rd_size_reg == SizeMax);
-  wire             rd_room = ({1'b0, rq_count} + {2'b00, rd_pending_reg}) < {1'b0, RqDepthWord};
-  wire             rd_start_ok = rd_upper_reg | rd_room;
-  wire             rd_at_upper = rd_two_words ? rd_upper_reg : rd_addr_reg[2];
-  wire             rd_last_word = ~rd_two_words | rd_upper_reg;
-  wire             rd_want = rd_busy_reg & rd_to_tcm & rd_start_ok;
-  wire             rd_gnt;
-  wire             rd_decerr_go = rd_busy_reg & ~rd_to_tcm & rd_room;
-  wire             rd_word_go = rd_gnt | rd_decerr_go;
-  wire             rd_beat_start = rd_word_go & ~rd_upper_reg;
-  wire             rd_beat_done = rd_word_go & rd_last_word;
-  wire             rd_burst_done = rd_beat_done & (rd_left_reg == 8'd0);
+  wire                 rd_to_tcm = |rd_region_reg;
+  wire                 rd_two_words = (rd_size_reg == SizeMax);
+  wire                 rd_room = ({1'b0, rq_count} + {2'b00, rd_pending_reg}) < {1'b0, RqDepthWord};
+  wire                 rd_start_ok = rd_upper_reg | rd_room;
+  wire                 rd_at_upper = rd_two_words ? rd_upper_reg : rd_addr_reg[2];
+  wire                 rd_last_word = ~rd_two_words | rd_upper_reg;
+  wire                 rd_want = rd_busy_reg & rd_to_tcm & rd_start_ok;
+  wire                 rd_gnt;
+  wire                 rd_decerr_go = rd_busy_reg & ~rd_to_tcm & rd_room;
+  wire                 rd_word_go = rd_gnt | rd_decerr_go;
+  wire                 rd_beat_start = rd_word_go & ~rd_upper_reg;
+  wire                 rd_beat_done = rd_word_go & rd_last_word;
+  wire                 rd_burst_done = rd_beat_done & (rd_left_reg == 8'd0);
   wire [WordAddrW-1:0] rd_word_addr = {rd_addr_reg[DtcmAw-1:3], rd_at_upper};
 
   always @(posedge clk) begin
@@ -332,15 +330,15 @@ module dkd_axi_slave (
   end
 
   // tcm ports, a request is held until granted and the other engine goes next
-  reg        itcm_wr_first_reg;
-  reg        dtcm_wr_first_reg;
+  reg  itcm_wr_first_reg;
+  reg  dtcm_wr_first_reg;
 
-  wire       wr_itcm = wr_want & wr_region_reg[0];
-  wire       wr_dtcm = wr_want & wr_region_reg[1];
-  wire       rd_itcm = rd_want & rd_region_reg[0];
-  wire       rd_dtcm = rd_want & rd_region_reg[1];
-  wire       itcm_sel_wr = wr_itcm & (~rd_itcm | itcm_wr_first_reg);
-  wire       dtcm_sel_wr = wr_dtcm & (~rd_dtcm | dtcm_wr_first_reg);
+  wire wr_itcm = wr_want & wr_region_reg[0];
+  wire wr_dtcm = wr_want & wr_region_reg[1];
+  wire rd_itcm = rd_want & rd_region_reg[0];
+  wire rd_dtcm = rd_want & rd_region_reg[1];
+  wire itcm_sel_wr = wr_itcm & (~rd_itcm | itcm_wr_first_reg);
+  wire dtcm_sel_wr = wr_dtcm & (~rd_dtcm | dtcm_wr_first_reg);
 
   assign wr_gnt = (itcm_dma_gnt & itcm_sel_wr) | (dtcm_dma_gnt & dtcm_sel_wr);
   assign rd_gnt = (itcm_dma_gnt & rd_itcm & ~itcm_sel_wr) | (dtcm_dma_gnt & rd_dtcm & ~dtcm_sel_wr);
@@ -378,8 +376,8 @@ module dkd_axi_slave (
   reg            ret_last_word_reg;
   reg            ret_single_reg;
   reg            ret_last_beat_reg;
-  reg  [IdW-1:0] ret_id_reg;
-  reg  [Xlen-1:0] ret_lower_reg;
+  reg [ IdW-1:0] ret_id_reg;
+  reg [Xlen-1:0] ret_lower_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -410,7 +408,7 @@ module dkd_axi_slave (
 
   wire [DataW-1:0] ret_beat = ret_decerr_reg ? {DataW{1'b0}}
                             : ret_single_reg ? {ret_word, ret_word} : {ret_word, ret_lower_reg};
-  wire [      1:0] ret_resp = ret_decerr_reg ? `DKD_AXI_RESP_DECERR : `DKD_AXI_RESP_OKAY;
+  wire [1:0] ret_resp = ret_decerr_reg ? `DKD_AXI_RESP_DECERR : `DKD_AXI_RESP_OKAY;
 
   assign rq_push = ret_valid_reg & ret_last_word_reg;
 

@@ -1,21 +1,21 @@
 `include "dkd_defs.vh"
 
 module dkd_counters (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                   clk,
+    input  wire                   rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // word registers, the byte offset is ignored
-    input  wire                     rb_valid,
-    input  wire                     rb_write,
-    input  wire [  `DKD_SYS_AW-1:0] rb_addr,
-    input  wire [             31:0] rb_wdata,
-    input  wire [              3:0] rb_strb,
+    input  wire                   rb_valid,
+    input  wire                   rb_write,
+    input  wire [`DKD_SYS_AW-1:0] rb_addr,
+    input  wire [           31:0] rb_wdata,
+    input  wire [            3:0] rb_strb,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [             31:0] rb_rdata,
-    output wire                     rb_err,
-    input  wire [   `DKD_NSLOT-1:0] cnt_issue,
-    input  wire                     cnt_pstall,
-    input  wire [    `DKD_NCTX-1:0] cnt_retire_pkt,
+    output wire [           31:0] rb_rdata,
+    output wire                   rb_err,
+    input  wire [ `DKD_NSLOT-1:0] cnt_issue,
+    input  wire                   cnt_pstall,
+    input  wire [  `DKD_NCTX-1:0] cnt_retire_pkt,
     input  wire [`DKD_NCTX*3-1:0] cnt_retire_ops
 );
 
@@ -32,37 +32,37 @@ module dkd_counters (
   localparam integer CtrlEnable = 0;
   localparam integer CtrlClear = 1;
 
-  reg                    enable_reg;
-  reg [            63:0] cycle_reg;
-  reg [  NumSlot*32-1:0] issue_reg;
-  reg [   NumCtx*32-1:0] retire_pkt_reg;
-  reg [   NumCtx*32-1:0] retire_ops_reg;
-  reg [            31:0] pstall_reg;
+  reg enable_reg;
+  reg [63:0] cycle_reg;
+  reg [NumSlot*32-1:0] issue_reg;
+  reg [NumCtx*32-1:0] retire_pkt_reg;
+  reg [NumCtx*32-1:0] retire_ops_reg;
+  reg [31:0] pstall_reg;
 
-  reg [     NumSlot-1:0] issue_event_reg;
-  reg                    pstall_event_reg;
-  reg [      NumCtx-1:0] retire_pkt_event_reg;
+  reg [NumSlot-1:0] issue_event_reg;
+  reg pstall_event_reg;
+  reg [NumCtx-1:0] retire_pkt_event_reg;
   reg [NumCtx*OpsW-1:0] retire_ops_event_reg;
 
-  reg [            31:0] rdata_reg;
-  reg                    err_reg;
+  reg [31:0] rdata_reg;
+  reg err_reg;
 
   // register access decode
-  wire       in_block = rb_valid & (rb_addr[15:8] == OffCtrl[15:8]);
+  wire in_block = rb_valid & (rb_addr[15:8] == OffCtrl[15:8]);
   wire [7:0] offset = {rb_addr[7:2], 2'b00};
-  wire       sel_ctrl = (offset == OffCtrl[7:0]);
-  wire       sel_cycle_lo = (offset == OffCycleLo[7:0]);
-  wire       sel_cycle_hi = (offset == OffCycleHi[7:0]);
-  wire       sel_issue = (offset[7:4] == OffIssue[7:4]);
-  wire       sel_retire_pkt = (offset[7:4] == OffRetPkt[7:4]);
-  wire       sel_retire_ops = (offset[7:4] == OffRetOp[7:4]);
-  wire       sel_pstall = (offset == OffPstall[7:0]);
+  wire sel_ctrl = (offset == OffCtrl[7:0]);
+  wire sel_cycle_lo = (offset == OffCycleLo[7:0]);
+  wire sel_cycle_hi = (offset == OffCycleHi[7:0]);
+  wire sel_issue = (offset[7:4] == OffIssue[7:4]);
+  wire sel_retire_pkt = (offset[7:4] == OffRetPkt[7:4]);
+  wire sel_retire_ops = (offset[7:4] == OffRetOp[7:4]);
+  wire sel_pstall = (offset == OffPstall[7:0]);
   wire       mapped = sel_ctrl | sel_cycle_lo | sel_cycle_hi | sel_issue | sel_retire_pkt
                     | sel_retire_ops | sel_pstall;
   wire [1:0] index = offset[3:2];
 
-  wire       ctrl_we = in_block & rb_write & sel_ctrl & rb_strb[0];
-  wire       clear = ctrl_we & rb_wdata[CtrlClear];
+  wire ctrl_we = in_block & rb_write & sel_ctrl & rb_strb[0];
+  wire clear = ctrl_we & rb_wdata[CtrlClear];
 
   // event inputs, registered
   always @(posedge clk) begin

@@ -133,8 +133,11 @@ module dkd_top (
   wire [                      `DKD_NCTX-1:0] irq_hold;
   wire [                      `DKD_NCTX-1:0] div_busy;
   wire [                    `DKD_NCTX*3-1:0] sb_free_cnt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // store buffer state for create and exit, which the scheduler does not have yet
   wire [                      `DKD_NCTX-1:0] sb_empty;
   wire [                      `DKD_NCTX-1:0] dev_wr_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // load/store request and response
   wire                                       ls_valid;

@@ -1,0 +1,126 @@
+module dkd_axi_master_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         dr_ready,
+    input logic         dw_ready,
+    input logic         drr_valid,
+    input logic         dwr_valid,
+    input logic [  2:0] m_axi_arid,
+    input logic [ 31:0] m_axi_araddr,
+    input logic [  2:0] m_axi_arsize,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [ 31:0] m_axi_awaddr,
+    input logic [  2:0] m_axi_awsize,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [127:0] m_axi_wdata,
+    input logic [ 15:0] m_axi_wstrb,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [  2:0] m_axi_bid,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  2:0] m_axi_rid,
+    input logic         m_axi_rlast,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic         pdev_tag_out_valid,
+    input logic         sdev_tag_out_valid,
+    input logic         b_out_valid,
+    input logic         r_pdev,
+    input logic         r_sdev,
+    input logic         b_dev
+);
+
+  localparam logic [2:0] IdPdev = 3'd6;
+  localparam logic [2:0] IdSdev = 3'd7;
+  localparam logic [2:0] IdWdev = 3'd0;
+
+  // nothing moves while reset is asserted
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready
+                 && !dr_ready && !dw_ready);
+
+  // requests stay unchanged until accepted
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arsize
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awsize
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ));
+  a_ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (m_axi_arid == IdPdev) || (m_axi_arid == IdSdev));
+
+  // every device response finds its requester waiting
+  a_r_pdev_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && (m_axi_rid == IdPdev) |-> pdev_tag_out_valid && m_axi_rlast);
+  a_r_sdev_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && (m_axi_rid == IdSdev) |-> sdev_tag_out_valid && m_axi_rlast);
+  a_b_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready && (m_axi_bid == IdWdev) |-> b_out_valid);
+
+  // one answer per response beat, one cycle later
+  a_drr_source :
+  assert property (@(posedge clk) disable iff (!rst_n) drr_valid |-> $past(r_pdev || r_sdev));
+  a_dwr_source :
+  assert property (@(posedge clk) disable iff (!rst_n) dwr_valid |-> $past(b_dev));
+
+endmodule
+
+bind dkd_axi_master dkd_axi_master_chk u_axi_master_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dr_ready          (dr_ready),
+    .dw_ready          (dw_ready),
+    .drr_valid         (drr_valid),
+    .dwr_valid         (dwr_valid),
+    .m_axi_arid        (m_axi_arid),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arsize      (m_axi_arsize),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_bid         (m_axi_bid),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .m_axi_rid         (m_axi_rid),
+    .m_axi_rlast       (m_axi_rlast),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready),
+    .pdev_tag_out_valid(pdev_tag_out_valid),
+    .sdev_tag_out_valid(sdev_tag_out_valid),
+    .b_out_valid       (b_out_valid),
+    .r_pdev            (r_pdev),
+    .r_sdev            (r_sdev),
+    .b_dev             (b_dev)
+);

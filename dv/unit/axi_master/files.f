@@ -1,0 +1,5 @@
+rtl/common/dkd_fifo.v
+rtl/bus/dkd_axi_master.v
+dv/assert/dkd_fifo_chk.sv
+dv/assert/dkd_axi_master_chk.sv
+dv/unit/axi_master/tb_axi_master.sv

@@ -1,0 +1,572 @@
+`include "dkd_defs.vh"
+
+module tb_axi_slave;
+
+  localparam int Watchdog = 2000000;
+  localparam int ItcmBytes = 1 << `DKD_ITCM_AW;
+  localparam int DtcmBytes = 1 << `DKD_DTCM_AW;
+  localparam logic [31:0] ItcmBase = `DKD_ITCM_BASE;
+  localparam logic [31:0] DtcmBase = `DKD_DTCM_BASE;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic [3:0] awid = '0;
+  logic [31:0] awaddr = '0;
+  logic [7:0] awlen = '0;
+  logic [2:0] awsize = '0;
+  logic [1:0] awburst = '0;
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [63:0] wdata = '0;
+  logic [7:0] wstrb = '0;
+  logic wlast = 1'b0;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [3:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [3:0] arid = '0;
+  logic [31:0] araddr = '0;
+  logic [7:0] arlen = '0;
+  logic [2:0] arsize = '0;
+  logic [1:0] arburst = '0;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [3:0] rid;
+  logic [63:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready = 1'b0;
+
+  logic itcm_req;
+  logic itcm_gnt = 1'b0;
+  logic itcm_we;
+  logic [13:0] itcm_addr;
+  logic [31:0] itcm_wdata;
+  logic [3:0] itcm_wstrb;
+  logic itcm_rvalid = 1'b0;
+  logic [31:0] itcm_rdata = '0;
+  logic dtcm_req;
+  logic dtcm_gnt = 1'b0;
+  logic dtcm_we;
+  logic [14:0] dtcm_addr;
+  logic [31:0] dtcm_wdata;
+  logic [3:0] dtcm_wstrb;
+  logic dtcm_rvalid = 1'b0;
+  logic [31:0] dtcm_rdata = '0;
+
+  dkd_axi_slave dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axi_awid     (awid),
+      .s_axi_awaddr   (awaddr),
+      .s_axi_awlen    (awlen),
+      .s_axi_awsize   (awsize),
+      .s_axi_awburst  (awburst),
+      .s_axi_awvalid  (awvalid),
+      .s_axi_awready  (awready),
+      .s_axi_wdata    (wdata),
+      .s_axi_wstrb    (wstrb),
+      .s_axi_wlast    (wlast),
+      .s_axi_wvalid   (wvalid),
+      .s_axi_wready   (wready),
+      .s_axi_bid      (bid),
+      .s_axi_bresp    (bresp),
+      .s_axi_bvalid   (bvalid),
+      .s_axi_bready   (bready),
+      .s_axi_arid     (arid),
+      .s_axi_araddr   (araddr),
+      .s_axi_arlen    (arlen),
+      .s_axi_arsize   (arsize),
+      .s_axi_arburst  (arburst),
+      .s_axi_arvalid  (arvalid),
+      .s_axi_arready  (arready),
+      .s_axi_rid      (rid),
+      .s_axi_rdata    (rdata),
+      .s_axi_rresp    (rresp),
+      .s_axi_rlast    (rlast),
+      .s_axi_rvalid   (rvalid),
+      .s_axi_rready   (rready),
+      .itcm_dma_req   (itcm_req),
+      .itcm_dma_gnt   (itcm_gnt),
+      .itcm_dma_we    (itcm_we),
+      .itcm_dma_addr  (itcm_addr),
+      .itcm_dma_wdata (itcm_wdata),
+      .itcm_dma_wstrb (itcm_wstrb),
+      .itcm_dma_rvalid(itcm_rvalid),
+      .itcm_dma_rdata (itcm_rdata),
+      .dtcm_dma_req   (dtcm_req),
+      .dtcm_dma_gnt   (dtcm_gnt),
+      .dtcm_dma_we    (dtcm_we),
+      .dtcm_dma_addr  (dtcm_addr),
+      .dtcm_dma_wdata (dtcm_wdata),
+      .dtcm_dma_wstrb (dtcm_wstrb),
+      .dtcm_dma_rvalid(dtcm_rvalid),
+      .dtcm_dma_rdata (dtcm_rdata)
+  );
+
+  always #5 clk = ~clk;
+
+  int unsigned cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "watchdog expired");
+  end
+
+  // tcm models: the array behind each port and the reference the testbench keeps
+  logic [31:0] itcm_mem[ItcmBytes/4];
+  logic [31:0] dtcm_mem[DtcmBytes/4];
+  logic [7:0] ref_itcm[ItcmBytes];
+  logic [7:0] ref_dtcm[DtcmBytes];
+
+  int itcm_gnt_percent = 60;
+  int dtcm_gnt_percent = 60;
+  int n_tcm_writes = 0;
+  int n_tcm_reads = 0;
+  int n_reset_writes = 0;
+
+  // grants are random, read data comes back one cycle after the grant
+  always @(negedge clk) begin
+    logic itcm_read_now;
+    logic dtcm_read_now;
+    logic [13:0] itcm_read_addr;
+    logic [14:0] dtcm_read_addr;
+    itcm_read_now = 1'b0;
+    dtcm_read_now = 1'b0;
+    #1;
+    if (!rst_n && (itcm_req || dtcm_req)) n_reset_writes++;
+    itcm_gnt = itcm_req && ($urandom_range(99) < itcm_gnt_percent);
+    dtcm_gnt = dtcm_req && ($urandom_range(99) < dtcm_gnt_percent);
+    if (itcm_gnt) begin
+      if (itcm_we) begin
+        for (int b = 0; b < 4; b++)
+        if (itcm_wstrb[b]) itcm_mem[itcm_addr][b*8+:8] = itcm_wdata[b*8+:8];
+        n_tcm_writes++;
+      end else begin
+        itcm_read_now  = 1'b1;
+        itcm_read_addr = itcm_addr;
+      end
+    end
+    if (dtcm_gnt) begin
+      if (dtcm_we) begin
+        for (int b = 0; b < 4; b++)
+        if (dtcm_wstrb[b]) dtcm_mem[dtcm_addr][b*8+:8] = dtcm_wdata[b*8+:8];
+        n_tcm_writes++;
+      end else begin
+        dtcm_read_now  = 1'b1;
+        dtcm_read_addr = dtcm_addr;
+      end
+    end
+    @(posedge clk);
+    #1;
+    itcm_rvalid = itcm_read_now;
+    dtcm_rvalid = dtcm_read_now;
+    itcm_rdata  = itcm_read_now ? itcm_mem[itcm_read_addr] : $urandom;
+    dtcm_rdata  = dtcm_read_now ? dtcm_mem[dtcm_read_addr] : $urandom;
+    if (itcm_read_now || dtcm_read_now) n_tcm_reads++;
+  end
+
+  // address of beat n and its byte lanes, from the burst rules of AXI4
+  function automatic logic [31:0] beat_addr(logic [31:0] start, logic [7:0] len, logic [2:0] size,
+                                            logic [1:0] burst, int n);
+    int unsigned bytes = 1 << size;
+    int unsigned aligned = start & ~(bytes - 1);
+    int unsigned total = bytes * (32'(len) + 1);
+    int unsigned boundary = (start / total) * total;
+    int unsigned addr;
+    if (burst == `DKD_AXI_BURST_FIXED || n == 0) return start;
+    addr = aligned + n * bytes;
+    if (burst == `DKD_AXI_BURST_WRAP && addr >= boundary + total) addr = addr - total;
+    return addr;
+  endfunction
+
+  function automatic logic [7:0] beat_lanes(logic [31:0] addr, logic [2:0] size);
+    int unsigned bytes = 1 << size;
+    int unsigned aligned = addr & ~(bytes - 1);
+    int unsigned lower = addr - (addr / 8) * 8;
+    int unsigned upper = aligned + bytes - 1 - (addr / 8) * 8;
+    logic [7:0] lanes = '0;
+    for (int l = 0; l < 8; l++) lanes[l] = (l >= lower) && (l <= upper);
+    return lanes;
+  endfunction
+
+  function automatic bit in_itcm(logic [31:0] addr);
+    return addr < ItcmBase + ItcmBytes;
+  endfunction
+
+  function automatic bit in_dtcm(logic [31:0] addr);
+    return addr >= DtcmBase && addr < DtcmBase + DtcmBytes;
+  endfunction
+
+  function automatic logic [7:0] ref_byte(logic [31:0] addr);
+    if (in_itcm(addr)) return ref_itcm[addr-ItcmBase];
+    return ref_dtcm[addr-DtcmBase];
+  endfunction
+
+  // burst descriptor
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+  } burst_t;
+
+  // region 0 i-tcm, 1 d-tcm, 2 unmapped; window limits the address range used
+  function automatic burst_t random_burst(int region, logic [31:0] window_lo,
+                                          logic [31:0] window_hi);
+    burst_t b;
+    int unsigned bytes;
+    int unsigned page_left;
+    int kind = $urandom_range(9);
+    b.id = 4'($urandom);
+    b.size = 3'($urandom_range(3));
+    bytes = 1 << b.size;
+    b.burst = (kind < 6) ? `DKD_AXI_BURST_INCR : (kind < 8) ? `DKD_AXI_BURST_WRAP : `DKD_AXI_BURST_FIXED;
+    if (region == 2) begin
+      case ($urandom_range(
+          3
+      ))
+        0: b.addr = 32'h0001_0000 + ($urandom_range(32'hFFFF) & ~32'hFFF);
+        1: b.addr = 32'h0004_0000 + ($urandom_range(32'h3FFFF) & ~32'hFFF);
+        2: b.addr = 32'h4000_0000 + ($urandom_range(32'hFFFFF) & ~32'hFFF);
+        default: b.addr = 32'h8000_0000 | ($urandom & ~32'hFFF);
+      endcase
+      b.addr = b.addr + $urandom_range(32'hF00);
+    end else begin
+      b.addr = window_lo + $urandom_range(window_hi - window_lo - 1);
+    end
+    if (b.burst == `DKD_AXI_BURST_WRAP) begin
+      b.len  = 8'((2 << $urandom_range(3)) - 1);
+      b.addr = b.addr & ~(bytes - 1);
+    end else begin
+      b.len = ($urandom_range(9) == 0) ? 8'($urandom_range(255)) : 8'($urandom_range(15));
+      if ($urandom_range(3) != 0) b.addr = b.addr & ~(bytes - 1);
+    end
+    // keep increasing bursts inside their 4 KB page
+    if (b.burst == `DKD_AXI_BURST_INCR) begin
+      page_left = (4096 - ((b.addr & ~(bytes - 1)) & 32'hFFF)) / bytes;
+      if (32'(b.len) >= page_left) b.len = 8'(page_left - 1);
+    end
+    if (region != 2 && b.burst != `DKD_AXI_BURST_WRAP) begin
+      // stay inside the window
+      while (beat_addr(
+          b.addr, b.len, b.size, b.burst, 32'(b.len)
+      ) + bytes > window_hi && b.len > 0)
+      b.len--;
+      if (b.addr + bytes > window_hi) b.addr = window_hi - bytes;
+    end
+    return b;
+  endfunction
+
+  int n_writes = 0;
+  int n_reads = 0;
+  int n_decerr = 0;
+  int n_beats_checked = 0;
+  int n_narrow = 0;
+  int n_wrap = 0;
+  int n_fixed = 0;
+  int n_partial_strobe = 0;
+  int bready_percent = 70;
+  int rready_percent = 70;
+  int wvalid_percent = 70;
+
+  // write burst: address and data channels run independently
+  task automatic write_burst(burst_t b);
+    logic [7:0] strobes[256];
+    logic [63:0] beats[256];
+    logic [1:0] resp;
+    logic [3:0] resp_id;
+    bit mapped = in_itcm(b.addr) || in_dtcm(b.addr);
+    for (int n = 0; n <= b.len; n++) begin
+      logic [31:0] addr = beat_addr(b.addr, b.len, b.size, b.burst, n);
+      logic [ 7:0] lanes = beat_lanes(addr, b.size);
+      beats[n] = {$urandom, $urandom};
+      case ($urandom_range(
+          5
+      ))
+        0: strobes[n] = 8'h00;
+        1, 2: strobes[n] = lanes & 8'($urandom);
+        default: strobes[n] = lanes;
+      endcase
+      if (strobes[n] != lanes) n_partial_strobe++;
+    end
+    fork
+      begin
+        repeat ($urandom_range(3)) @(negedge clk);
+        @(negedge clk);
+        awid = b.id;
+        awaddr = b.addr;
+        awlen = b.len;
+        awsize = b.size;
+        awburst = b.burst;
+        awvalid = 1'b1;
+        forever begin
+          #2;
+          if (awready) begin
+            @(negedge clk);
+            awvalid = 1'b0;
+            break;
+          end
+          @(negedge clk);
+        end
+      end
+      begin
+        for (int n = 0; n <= b.len; n++) begin
+          @(negedge clk);
+          while ($urandom_range(
+              99
+          ) >= wvalid_percent) begin
+            wvalid = 1'b0;
+            @(negedge clk);
+          end
+          wdata  = beats[n];
+          wstrb  = strobes[n];
+          wlast  = (n == 32'(b.len));
+          wvalid = 1'b1;
+          forever begin
+            #2;
+            if (wready) break;
+            @(negedge clk);
+          end
+        end
+        @(negedge clk);
+        wvalid = 1'b0;
+        wlast  = 1'b0;
+      end
+    join
+    forever begin
+      @(negedge clk);
+      bready = ($urandom_range(99) < bready_percent);
+      #2;
+      if (bvalid && bready) begin
+        resp = bresp;
+        resp_id = bid;
+        break;
+      end
+    end
+    @(negedge clk);
+    bready = 1'b0;
+    if (resp_id !== b.id) $fatal(1, "write response id %h, expected %h", resp_id, b.id);
+    if (resp !== (mapped ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR)) begin
+      $fatal(1, "write to %h answered %0d", b.addr, resp);
+    end
+    if (mapped) begin
+      for (int n = 0; n <= b.len; n++) begin
+        logic [31:0] addr = beat_addr(b.addr, b.len, b.size, b.burst, n);
+        logic [31:0] base = addr & ~32'h7;
+        for (int l = 0; l < 8; l++) begin
+          if (strobes[n][l]) begin
+            if (in_itcm(base + l)) ref_itcm[base+l-ItcmBase] = beats[n][l*8+:8];
+            else ref_dtcm[base+l-DtcmBase] = beats[n][l*8+:8];
+          end
+        end
+      end
+    end else begin
+      n_decerr++;
+    end
+    if (b.size < 3) n_narrow++;
+    if (b.burst == `DKD_AXI_BURST_WRAP) n_wrap++;
+    if (b.burst == `DKD_AXI_BURST_FIXED) n_fixed++;
+    n_writes++;
+  endtask
+
+  // read burst: every beat checked on its active lanes against the reference
+  task automatic read_burst(burst_t b);
+    bit mapped = in_itcm(b.addr) || in_dtcm(b.addr);
+    int n = 0;
+    @(negedge clk);
+    arid = b.id;
+    araddr = b.addr;
+    arlen = b.len;
+    arsize = b.size;
+    arburst = b.burst;
+    arvalid = 1'b1;
+    forever begin
+      #2;
+      if (arready) begin
+        @(negedge clk);
+        arvalid = 1'b0;
+        break;
+      end
+      @(negedge clk);
+    end
+    while (n <= b.len) begin
+      rready = ($urandom_range(99) < rready_percent);
+      #2;
+      if (rvalid && rready) begin
+        logic [31:0] addr = beat_addr(b.addr, b.len, b.size, b.burst, n);
+        logic [ 7:0] lanes = beat_lanes(addr, b.size);
+        logic [31:0] base = addr & ~32'h7;
+        if (rid !== b.id) $fatal(1, "read id %h, expected %h", rid, b.id);
+        if (rlast !== (n == 32'(b.len))) $fatal(1, "rlast %b on beat %0d of %0d", rlast, n, b.len);
+        if (rresp !== (mapped ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR)) begin
+          $fatal(1, "read of %h answered %0d", b.addr, rresp);
+        end
+        if (mapped) begin
+          for (int l = 0; l < 8; l++) begin
+            if (lanes[l] && rdata[l*8+:8] !== ref_byte(base + l)) begin
+              $fatal(
+                  1,
+                  "read beat %0d of burst at %h (size %0d burst %0d len %0d): byte %h is %h, expected %h",
+                  n, b.addr, b.size, b.burst, b.len, base + l, rdata[l*8+:8], ref_byte(base + l));
+            end
+          end
+        end
+        n_beats_checked++;
+        n++;
+      end
+      @(negedge clk);
+    end
+    rready = 1'b0;
+    n_reads++;
+  endtask
+
+  function automatic burst_t pick_burst(int percent_unmapped, int tcm);
+    int region = ($urandom_range(99) < percent_unmapped) ? 2 : tcm;
+    if (region == 0) return random_burst(0, ItcmBase, ItcmBase + ItcmBytes);
+    if (region == 1) return random_burst(1, DtcmBase, DtcmBase + DtcmBytes);
+    return random_burst(2, 0, 0);
+  endfunction
+
+  task automatic compare_memories();
+    for (int w = 0; w < ItcmBytes / 4; w++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (itcm_mem[w][b*8+:8] !== ref_itcm[w*4+b]) $fatal(1, "i-tcm byte %h differs", w * 4 + b);
+      end
+    end
+    for (int w = 0; w < DtcmBytes / 4; w++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (dtcm_mem[w][b*8+:8] !== ref_dtcm[w*4+b])
+          $fatal(1, "d-tcm byte %h differs", DtcmBase + w * 4 + b);
+      end
+    end
+  endtask
+
+  // after a reset in mid-burst the reference takes what reached the arrays
+  task automatic resync_reference();
+    for (int w = 0; w < ItcmBytes / 4; w++)
+      for (int b = 0; b < 4; b++) ref_itcm[w*4+b] = itcm_mem[w][b*8+:8];
+    for (int w = 0; w < DtcmBytes / 4; w++)
+      for (int b = 0; b < 4; b++) ref_dtcm[w*4+b] = dtcm_mem[w][b*8+:8];
+  endtask
+
+  task automatic idle_bus();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    wlast   = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+  endtask
+
+  initial begin
+    void'($urandom(32'h5eed_0001));
+    for (int w = 0; w < ItcmBytes / 4; w++) begin
+      itcm_mem[w] = $urandom;
+      for (int b = 0; b < 4; b++) ref_itcm[w*4+b] = itcm_mem[w][b*8+:8];
+    end
+    for (int w = 0; w < DtcmBytes / 4; w++) begin
+      dtcm_mem[w] = $urandom;
+      for (int b = 0; b < 4; b++) ref_dtcm[w*4+b] = dtcm_mem[w][b*8+:8];
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // write then read back, one burst at a time
+    for (int i = 0; i < 400; i++) begin
+      automatic burst_t b = pick_burst(15, $urandom_range(1));
+      write_burst(b);
+      b.id = 4'($urandom);
+      read_burst(b);
+    end
+    compare_memories();
+
+    // reads and writes at once, to different halves of the d-tcm and to the i-tcm
+    for (int round = 0; round < 4; round++) begin
+      itcm_gnt_percent = 20 + 25 * round;
+      dtcm_gnt_percent = 95 - 25 * round;
+      fork
+        for (int i = 0; i < 100; i++) begin
+          automatic burst_t b;
+          if ($urandom_range(2) == 0) b = random_burst(0, ItcmBase, ItcmBase + ItcmBytes);
+          else if ($urandom_range(9) == 0) b = random_burst(2, 0, 0);
+          else b = random_burst(1, DtcmBase, DtcmBase + DtcmBytes / 2);
+          write_burst(b);
+        end
+        for (int i = 0; i < 100; i++) begin
+          automatic burst_t b;
+          if ($urandom_range(9) == 0) b = random_burst(2, 0, 0);
+          else b = random_burst(1, DtcmBase + DtcmBytes / 2, DtcmBase + DtcmBytes);
+          read_burst(b);
+        end
+      join
+    end
+    itcm_gnt_percent = 60;
+    dtcm_gnt_percent = 60;
+    compare_memories();
+
+    // reset in the middle of traffic, then an access in the first cycle after it
+    for (int round = 0; round < 20; round++) begin
+      fork
+        begin
+          automatic burst_t b = random_burst(1, DtcmBase, DtcmBase + DtcmBytes / 2);
+          b.len   = 8'd63;
+          b.burst = `DKD_AXI_BURST_INCR;
+          b.size  = 3'd3;
+          b.addr  = b.addr & ~32'hFFF;
+          write_burst(b);
+        end
+        begin
+          automatic burst_t b = random_burst(1, DtcmBase + DtcmBytes / 2, DtcmBase + DtcmBytes);
+          b.len   = 8'd63;
+          b.burst = `DKD_AXI_BURST_INCR;
+          b.size  = 3'd3;
+          b.addr  = b.addr & ~32'hFFF;
+          read_burst(b);
+        end
+        begin
+          repeat (10 + $urandom_range(60)) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      @(negedge clk);
+      idle_bus();
+      rst_n = 1'b0;
+      repeat (1 + $urandom_range(
+          3
+      )) begin
+        #2;
+        if (awready || wready || arready || bvalid || rvalid) $fatal(1, "port active in reset");
+        @(negedge clk);
+      end
+      resync_reference();
+      rst_n = 1'b1;
+      #2;
+      if (!awready || !arready) $fatal(1, "not ready in the first cycle after reset");
+      if (bvalid || rvalid) $fatal(1, "response survived the reset");
+      begin
+        automatic burst_t b = pick_burst(10, $urandom_range(1));
+        write_burst(b);
+        b.id = 4'($urandom);
+        read_burst(b);
+      end
+    end
+    compare_memories();
+    if (n_reset_writes != 0) $fatal(1, "tcm request while reset was asserted");
+
+    $display("writes %0d, reads %0d, decerr %0d, beats checked %0d", n_writes, n_reads, n_decerr,
+             n_beats_checked);
+    $display("narrow %0d, wrap %0d, fixed %0d, partial strobes %0d, tcm writes %0d, tcm reads %0d",
+             n_narrow, n_wrap, n_fixed, n_partial_strobe, n_tcm_writes, n_tcm_reads);
+    if (n_decerr < 20 || n_narrow < 100 || n_wrap < 50 || n_fixed < 20 || n_partial_strobe < 100) begin
+      $fatal(1, "stimulus did not reach every case");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
