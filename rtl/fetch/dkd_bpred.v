@@ -69,12 +69,13 @@ module dkd_bpred #(
     end
   end
 
-  integer entry;
+  integer counter_index;
+  integer btb_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (entry = 0; entry < Counters; entry = entry + 1) begin
-        counter_reg[entry] <= CounterReset;
+      for (counter_index = 0; counter_index < Counters; counter_index = counter_index + 1) begin
+        counter_reg[counter_index] <= CounterReset;
       end
     end else if (counter_we) begin
       counter_reg[upd_index] <= counter_next;
@@ -83,8 +84,8 @@ module dkd_bpred #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (entry = 0; entry < BtbEntries; entry = entry + 1) begin
-        btb_valid_reg[entry] <= 1'b0;
+      for (btb_index = 0; btb_index < BtbEntries; btb_index = btb_index + 1) begin
+        btb_valid_reg[btb_index] <= 1'b0;
       end
     end else if (btb_we) begin
       btb_valid_reg[upd_slot] <= 1'b1;

@@ -1,11 +1,11 @@
 `include "dkd_defs.vh"
 
 module dkd_decode (
-    input  wire                    insn_valid,
-    input  wire [            31:0] insn,
-    output wire [  `DKD_UOP_W-1:0] uop,
+    input  wire                   insn_valid,
+    input  wire [           31:0] insn,
+    output wire [ `DKD_UOP_W-1:0] uop,
     output wire [`DKD_KIND_W-1:0] kind,
-    output wire                    illegal
+    output wire                   illegal
 );
 
   localparam [6:0] Funct7Zero = 7'b0000000;
@@ -40,20 +40,20 @@ module dkd_decode (
   wire [31:0] imm_shamt = {27'd0, rs2};
   wire [31:0] imm_csr = {15'd0, rs1, insn[31:20]};
 
-  reg                   bad;
+  reg bad;
   reg [`DKD_KIND_W-1:0] kind_dec;
-  reg [  `DKD_FU_W-1:0] fu;
-  reg [  `DKD_OP_W-1:0] op;
-  reg                   rd_used;
-  reg                   rs1_used;
-  reg                   rs2_used;
-  reg [           31:0] imm;
-  reg                   imm_sel;
-  reg                   pc_sel;
-  reg [            1:0] acc;
-  reg                   acc_re;
-  reg                   acc_we;
-  reg                   serial;
+  reg [`DKD_FU_W-1:0] fu;
+  reg [`DKD_OP_W-1:0] op;
+  reg rd_used;
+  reg rs1_used;
+  reg rs2_used;
+  reg [31:0] imm;
+  reg imm_sel;
+  reg pc_sel;
+  reg [1:0] acc;
+  reg acc_re;
+  reg acc_we;
+  reg serial;
 
   always @(*) begin
     bad = 1'b0;
@@ -159,16 +159,16 @@ module dkd_decode (
 
       `DKD_OPC_CUSTOM0: begin
         kind_dec = `DKD_KIND_ALU;
-        rd_used = 1'b1;
+        rd_used  = 1'b1;
         rs1_used = 1'b1;
         rs2_used = 1'b1;
         case (funct3)
-          `DKD_F3_SADD: op = `DKD_ALU_SADD;
-          `DKD_F3_SSUB: op = `DKD_ALU_SSUB;
+          `DKD_F3_SADD:  op = `DKD_ALU_SADD;
+          `DKD_F3_SSUB:  op = `DKD_ALU_SSUB;
           `DKD_F3_SADDH: op = `DKD_ALU_SADDH;
           `DKD_F3_SSUBH: op = `DKD_ALU_SSUBH;
-          `DKD_F3_SRAR: op = `DKD_ALU_SRAR;
-          `DKD_F3_SLLS: op = `DKD_ALU_SLLS;
+          `DKD_F3_SRAR:  op = `DKD_ALU_SRAR;
+          `DKD_F3_SLLS:  op = `DKD_ALU_SLLS;
           `DKD_F3_SAT16: begin
             op = `DKD_ALU_SAT16;
             rs2_used = 1'b0;
@@ -281,13 +281,13 @@ module dkd_decode (
             bad = ~rd_zero | ~rs2_zero | (funct7 != Funct7Zero);
           end
           `DKD_F3_TEXIT: begin
-            fu = `DKD_FU_THR;
-            op = `DKD_THR_EXIT;
+            fu  = `DKD_FU_THR;
+            op  = `DKD_THR_EXIT;
             bad = ~rd_zero | ~rs1_zero | ~rs2_zero | (funct7 != Funct7Zero);
           end
           `DKD_F3_CMO: begin
-            fu = `DKD_FU_CMO;
-            op = funct7[4:0];
+            fu  = `DKD_FU_CMO;
+            op  = funct7[4:0];
             bad = ~rd_zero | ~rs2_zero;
             case (funct7)
               `DKD_F7_DCLEAN, `DKD_F7_DINVAL, `DKD_F7_DFLUSH: rs1_used = 1'b1;

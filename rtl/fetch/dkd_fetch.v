@@ -26,9 +26,9 @@ module dkd_fetch (
     // packet pcs are aligned, and a misaligned target traps before it is fetched
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [           31:0] bp_upd_pc,
-    input wire                   bp_upd_taken,
     input wire [           31:0] bp_upd_target,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   bp_upd_taken,
     input wire                   bp_upd_is_call,
     input wire                   bp_upd_is_ret,
     input wire                   bp_upd_is_cond,
@@ -74,70 +74,72 @@ module dkd_fetch (
   localparam [CountW-1:0] BufFull = BufDepthWord[CountW-1:0];
 
   // per-context fetch state
-  reg  [           31:0] pc_reg             [0:C-1];
-  reg  [      HistW-1:0] hist_reg           [0:C-1];
-  reg  [          C-1:0] fault_stop_reg;
-  reg  [          C-1:0] fresh_reg;
-  reg  [ `DKD_CTX_W-1:0] s_last_reg;
+  reg [31:0] pc_reg[0:C-1];
+  reg [HistW-1:0] hist_reg[0:C-1];
+  reg [C-1:0] fault_stop_reg;
+  reg [C-1:0] fresh_reg;
+  reg [`DKD_CTX_W-1:0] s_last_reg;
 
-  wire [          C-1:0] outside;
-  wire [          C-1:0] bank;
-  wire [          C-1:0] can_fetch;
-  wire [   C*CountW-1:0] buf_count;
-  wire [  C*PktAw-1:0] ras_addr;
-  wire [   C*PtrW-1:0] ras_ptr;
+  wire [C-1:0] outside;
+  wire [C-1:0] bank;
+  wire [C-1:0] can_fetch;
+  wire [C*CountW-1:0] buf_count;
+  wire [C*PktAw-1:0] ras_addr;
+  wire [C*PtrW-1:0] ras_ptr;
+  wire [C*PktAw-1:0] seq_addr;
 
   // port outputs
-  wire [           31:0] p_next_pc;
-  wire [      HistW-1:0] p_hist_next;
-  wire                   p_ras_push;
-  wire                   p_ras_pop;
-  wire [      PktAw-1:0] p_ras_push_addr;
-  wire                   p_f2_busy;
-  wire [ `DKD_CTX_W-1:0] p_f2_ctx;
-  wire                   p_pb_busy;
-  wire [ `DKD_CTX_W-1:0] p_pb_ctx;
-  wire                   p_pb_push;
-  wire [       RecW-1:0] p_pb_record;
-  wire                   p_pb_fix;
-  wire [           31:0] p_pb_fix_pc;
-  wire [      HistW-1:0] p_pb_fix_hist;
-  wire [       PtrW-1:0] p_pb_fix_ptr;
+  wire [31:0] p_next_pc;
+  wire [HistW-1:0] p_hist_next;
+  wire p_ras_push;
+  wire p_ras_pop;
+  wire [PktAw-1:0] p_ras_push_addr;
+  wire p_f2_busy;
+  wire [`DKD_CTX_W-1:0] p_f2_ctx;
+  wire p_pb_busy;
+  wire [`DKD_CTX_W-1:0] p_pb_ctx;
+  wire p_pb_push;
+  wire [RecW-1:0] p_pb_record;
+  wire p_pb_fix;
+  wire [31:0] p_pb_fix_pc;
+  wire [HistW-1:0] p_pb_fix_hist;
+  wire [PtrW-1:0] p_pb_fix_ptr;
 
-  wire [           31:0] s_next_pc;
-  wire [      HistW-1:0] s_hist_next;
-  wire                   s_ras_push;
-  wire                   s_ras_pop;
-  wire [      PktAw-1:0] s_ras_push_addr;
-  wire                   s_f2_busy;
-  wire [ `DKD_CTX_W-1:0] s_f2_ctx;
-  wire                   s_pb_busy;
-  wire [ `DKD_CTX_W-1:0] s_pb_ctx;
-  wire                   s_pb_push;
-  wire [       RecW-1:0] s_pb_record;
-  wire                   s_pb_fix;
-  wire [           31:0] s_pb_fix_pc;
-  wire [      HistW-1:0] s_pb_fix_hist;
-  wire [       PtrW-1:0] s_pb_fix_ptr;
+  wire [31:0] s_next_pc;
+  wire [HistW-1:0] s_hist_next;
+  wire s_ras_push;
+  wire s_ras_pop;
+  wire [PktAw-1:0] s_ras_push_addr;
+  wire s_f2_busy;
+  wire [`DKD_CTX_W-1:0] s_f2_ctx;
+  wire s_pb_busy;
+  wire [`DKD_CTX_W-1:0] s_pb_ctx;
+  wire s_pb_push;
+  wire [RecW-1:0] s_pb_record;
+  wire s_pb_fix;
+  wire [31:0] s_pb_fix_pc;
+  wire [HistW-1:0] s_pb_fix_hist;
+  wire [PtrW-1:0] s_pb_fix_ptr;
 
-  wire [         4*33-1:0] p_rdata;
-  wire [         4*33-1:0] s_rdata;
+  wire [4*33-1:0] p_rdata;
+  wire [4*33-1:0] s_rdata;
   // port s never asks for a bank that port p holds, the checker watches the grant
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   s_gnt;
+  wire s_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] s_yield;
 
   // kills
-  wire [          C-1:0] fix;
-  wire [          C-1:0] kill_young = fe_redirect_valid | fix;
+  wire [C-1:0] fix;
+  wire [C-1:0] kill_young = fe_redirect_valid | fix;
 
   // resolved branch fields
-  wire [      HistW-1:0] upd_hist = bp_upd_info[InfoHistLsb+:HistW];
-  wire [       PtrW-1:0] upd_ptr = bp_upd_info[InfoPtrLsb+:PtrW];
-  wire                   upd_half = bp_upd_info[0];
-  wire [      HistW-1:0] repair_hist = bp_upd_is_cond ? {upd_hist[HistW-2:0], bp_upd_taken} : upd_hist;
-  wire [      PktAw-1:0] upd_addr = bp_upd_pc[31:4];
-  wire [      PktAw-1:0] upd_link = upd_addr + 1'b1;
+  wire [HistW-1:0] upd_hist = bp_upd_info[InfoHistLsb+:HistW];
+  wire [PtrW-1:0] upd_ptr = bp_upd_info[InfoPtrLsb+:PtrW];
+  wire upd_half = bp_upd_info[0];
+  wire [HistW-1:0] repair_hist = bp_upd_is_cond ? {upd_hist[HistW-2:0], bp_upd_taken} : upd_hist;
+  wire [PktAw-1:0] upd_addr = bp_upd_pc[31:4];
+  wire [PktAw-1:0] upd_link = upd_addr + 1'b1;
 
   // per-context status and credit
   genvar ctx;
@@ -149,33 +151,34 @@ module dkd_fetch (
 
       assign outside[ctx] = (pc_reg[ctx][31:`DKD_ITCM_AW] != ItcmTag);
       assign bank[ctx] = pc_reg[ctx][4];
+      assign seq_addr[ctx*PktAw+:PktAw] = pc_reg[ctx][31:4] + 1'b1;
       assign can_fetch[ctx] = ctx_fetch_en[ctx] & ~fault_stop_reg[ctx] & (used < {1'b0, BufFull});
       assign fix[ctx] = (p_pb_fix & (p_pb_ctx == ctx)) | (s_pb_fix & (s_pb_ctx == ctx));
     end
   endgenerate
 
   // port p serves the primary alone
-  wire [`DKD_CTX_W-1:0] p_ctx = primary_ctx;
-  wire                   p_fire = primary_valid & can_fetch[p_ctx];
-  wire                   p_itcm = p_fire & ~outside[p_ctx];
+  wire    [`DKD_CTX_W-1:0] p_ctx = primary_ctx;
+  wire                     p_fire = primary_valid & can_fetch[p_ctx];
+  wire                     p_itcm = p_fire & ~outside[p_ctx];
 
   // port s, round robin over the others, a freshly redirected context first
-  reg  [         C-1:0] s_cand;
-  reg  [         C-1:0] s_pick;
-  reg                   s_fire;
-  reg  [`DKD_CTX_W-1:0] s_ctx;
-  reg  [`DKD_CTX_W-1:0] s_index;
-  integer               cand;
-  integer               offset;
+  reg     [         C-1:0] s_cand;
+  reg     [         C-1:0] s_pick;
+  reg                      s_fire;
+  reg     [`DKD_CTX_W-1:0] s_ctx;
+  reg     [`DKD_CTX_W-1:0] s_index;
+  integer                  cand;
+  integer                  offset;
 
   always @(*) begin
     for (cand = 0; cand < C; cand = cand + 1) begin
       s_cand[cand] = can_fetch[cand] & ~(primary_valid & (p_ctx == cand[`DKD_CTX_W-1:0])) &
-          (outside[cand] | ~p_itcm | (bank[cand] != bank[p_ctx]));
+          (outside[cand] | ((~p_itcm | (bank[cand] != bank[p_ctx])) & ~s_yield[bank[cand]]));
     end
     s_pick = (|(s_cand & fresh_reg)) ? (s_cand & fresh_reg) : s_cand;
     s_fire = 1'b0;
-    s_ctx = s_last_reg;
+    s_ctx  = s_last_reg;
     for (offset = 1; offset <= C; offset = offset + 1) begin
       s_index = s_last_reg + offset[`DKD_CTX_W-1:0];
       if (!s_fire && s_pick[s_index]) begin
@@ -279,6 +282,7 @@ module dkd_fetch (
       .s_addr         (pc_reg[s_ctx][`DKD_ITCM_AW-1:4]),
       .s_gnt          (s_gnt),
       .s_rdata        (s_rdata),
+      .s_yield        (s_yield),
       .itcm_dma_req   (itcm_dma_req),
       .itcm_dma_gnt   (itcm_dma_gnt),
       .itcm_dma_we    (itcm_dma_we),
@@ -303,6 +307,7 @@ module dkd_fetch (
       .f1_valid        (p_fire),
       .f1_ctx          (p_ctx),
       .f1_pc           (pc_reg[p_ctx]),
+      .f1_seq_addr     (seq_addr[p_ctx*PktAw+:PktAw]),
       .f1_fault        (outside[p_ctx]),
       .f1_hist         (hist_reg[p_ctx]),
       .f1_ras_addr     (ras_addr[p_ctx*PktAw+:PktAw]),
@@ -348,6 +353,7 @@ module dkd_fetch (
       .f1_valid        (s_fire),
       .f1_ctx          (s_ctx),
       .f1_pc           (pc_reg[s_ctx]),
+      .f1_seq_addr     (seq_addr[s_ctx*PktAw+:PktAw]),
       .f1_fault        (outside[s_ctx]),
       .f1_hist         (hist_reg[s_ctx]),
       .f1_ras_addr     (ras_addr[s_ctx*PktAw+:PktAw]),

@@ -12,21 +12,22 @@ module dkd_fetch_port #(
     input wire rst_n,
 
     // f1 request for one context
-    input  wire                   f1_valid,
+    input  wire                  f1_valid,
     input  wire [`DKD_CTX_W-1:0] f1_ctx,
     // packet pcs are 16-byte aligned
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [         31:0] f1_pc,
+    input  wire [          31:0] f1_pc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   f1_fault,
-    input  wire [   HIST_W-1:0] f1_hist,
-    input  wire [   PKT_AW-1:0] f1_ras_addr,
-    input  wire [    PTR_W-1:0] f1_ras_ptr,
-    output wire [         31:0] f1_next_pc,
-    output wire [   HIST_W-1:0] f1_hist_next,
-    output wire                   f1_ras_push,
-    output wire                   f1_ras_pop,
-    output wire [   PKT_AW-1:0] f1_ras_push_addr,
+    input  wire [    PKT_AW-1:0] f1_seq_addr,
+    input  wire                  f1_fault,
+    input  wire [    HIST_W-1:0] f1_hist,
+    input  wire [    PKT_AW-1:0] f1_ras_addr,
+    input  wire [     PTR_W-1:0] f1_ras_ptr,
+    output wire [          31:0] f1_next_pc,
+    output wire [    HIST_W-1:0] f1_hist_next,
+    output wire                  f1_ras_push,
+    output wire                  f1_ras_pop,
+    output wire [    PKT_AW-1:0] f1_ras_push_addr,
 
     // f2 data from the i-tcm
     input wire [4*33-1:0] f2_rdata,
@@ -46,18 +47,18 @@ module dkd_fetch_port #(
     input wire              upd_is_ret,
 
     // occupancy for the buffer credit
-    output wire                   f2_busy,
+    output wire                  f2_busy,
     output wire [`DKD_CTX_W-1:0] f2_ctx,
-    output wire                   pb_busy,
+    output wire                  pb_busy,
     output wire [`DKD_CTX_W-1:0] pb_ctx,
 
     // pb write and prediction drop
-    output wire                   pb_push,
-    output wire [    REC_W-1:0] pb_record,
-    output wire                   pb_fix,
-    output wire [         31:0] pb_fix_pc,
-    output wire [   HIST_W-1:0] pb_fix_hist,
-    output wire [    PTR_W-1:0] pb_fix_ptr
+    output wire              pb_push,
+    output wire [ REC_W-1:0] pb_record,
+    output wire              pb_fix,
+    output wire [      31:0] pb_fix_pc,
+    output wire [HIST_W-1:0] pb_fix_hist,
+    output wire [ PTR_W-1:0] pb_fix_ptr
 );
 
   localparam integer S = `DKD_NSLOT;
@@ -76,7 +77,6 @@ module dkd_fetch_port #(
 
   // f1 prediction
   wire [PKT_AW-1:0] f1_addr = f1_pc[31:4];
-  wire [PKT_AW-1:0] f1_seq_addr = f1_addr + 1'b1;
   wire              btb_hit;
   wire [       1:0] btb_kind;
   wire [PKT_AW-1:0] btb_target;
@@ -105,9 +105,10 @@ module dkd_fetch_port #(
       .upd_is_ret (upd_is_ret)
   );
 
-  wire              is_cond = btb_hit & (btb_kind == KindCond);
-  wire              f1_taken = btb_hit & ((btb_kind != KindCond) | counter_taken);
+  wire is_cond = btb_hit & (btb_kind == KindCond);
+  wire f1_taken = btb_hit & ((btb_kind != KindCond) | counter_taken);
   wire [PKT_AW-1:0] f1_pred_addr = ~f1_taken ? f1_seq_addr : (btb_kind == KindRet) ? f1_ras_addr : btb_target;
+  // info holds the half, the history and return stack pointer before this packet, and the btb hit
   wire [`DKD_PRED_W-1:0] f1_info;
 
   generate
@@ -126,11 +127,11 @@ module dkd_fetch_port #(
 
   // f2 stage
   reg                   f2_valid_reg;
-  reg [`DKD_CTX_W-1:0] f2_ctx_reg;
-  reg [   PKT_AW-1:0] f2_addr_reg;
+  reg [ `DKD_CTX_W-1:0] f2_ctx_reg;
+  reg [     PKT_AW-1:0] f2_addr_reg;
   reg                   f2_fault_reg;
   reg                   f2_taken_reg;
-  reg [   PKT_AW-1:0] f2_pred_addr_reg;
+  reg [     PKT_AW-1:0] f2_pred_addr_reg;
   reg [`DKD_PRED_W-1:0] f2_info_reg;
 
   always @(posedge clk) begin
@@ -154,7 +155,7 @@ module dkd_fetch_port #(
 
   // predecode
   wire [S*`DKD_XLEN-1:0] f2_insn;
-  wire [           S-1:0] f2_insn_valid;
+  wire [          S-1:0] f2_insn_valid;
 
   genvar pos;
   generate
@@ -169,16 +170,16 @@ module dkd_fetch_port #(
       ((slot3_opcode == `DKD_OPC_BRANCH) | (slot3_opcode == `DKD_OPC_JAL) | (slot3_opcode == `DKD_OPC_JALR));
 
   // pb stage
-  reg                       pb_valid_reg;
-  reg [   `DKD_CTX_W-1:0] pb_ctx_reg;
-  reg [       PKT_AW-1:0] pb_addr_reg;
-  reg                       pb_fault_reg;
-  reg                       pb_taken_reg;
-  reg [       PKT_AW-1:0] pb_pred_addr_reg;
-  reg [  `DKD_PRED_W-1:0] pb_info_reg;
+  reg pb_valid_reg;
+  reg [`DKD_CTX_W-1:0] pb_ctx_reg;
+  reg [PKT_AW-1:0] pb_addr_reg;
+  reg pb_fault_reg;
+  reg pb_taken_reg;
+  reg [PKT_AW-1:0] pb_pred_addr_reg;
+  reg [`DKD_PRED_W-1:0] pb_info_reg;
   reg [S*`DKD_XLEN-1:0] pb_insn_reg;
-  reg [               S-1:0] pb_insn_valid_reg;
-  reg                       pb_slot3_jump_reg;
+  reg [S-1:0] pb_insn_valid_reg;
+  reg pb_slot3_jump_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,7 +219,8 @@ module dkd_fetch_port #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // a taken prediction for a packet without a jump in position 3 is dropped here
+  // drop a taken prediction for a packet without a jump in position 3 and refetch the next packet,
+  // because only branch operations check their prediction later
   wire [PKT_AW-1:0] pb_seq_addr = pb_addr_reg + 1'b1;
   wire pb_live = pb_valid_reg & ~kill_all[pb_ctx_reg];
   wire drop = pb_taken_reg & ~pb_slot3_jump_reg;

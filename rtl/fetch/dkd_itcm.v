@@ -5,25 +5,26 @@ module dkd_itcm (
     input wire rst_n,
 
     // fetch port p, never refused
-    input  wire                        p_req,
+    input  wire                    p_req,
     input  wire [`DKD_ITCM_AW-1:4] p_addr,
-    output wire [     4*33-1:0] p_rdata,
+    output wire [        4*33-1:0] p_rdata,
 
     // fetch port s, refused on a bank conflict with port p
-    input  wire                        s_req,
+    input  wire                    s_req,
     input  wire [`DKD_ITCM_AW-1:4] s_addr,
-    output wire                        s_gnt,
-    output wire [     4*33-1:0] s_rdata,
+    output wire                    s_gnt,
+    output wire [        4*33-1:0] s_rdata,
+    output wire [             1:0] s_yield,
 
     // dma word port
-    input  wire                        itcm_dma_req,
-    output wire                        itcm_dma_gnt,
-    input  wire                        itcm_dma_we,
+    input  wire                    itcm_dma_req,
+    output wire                    itcm_dma_gnt,
+    input  wire                    itcm_dma_we,
     input  wire [`DKD_ITCM_AW-1:2] itcm_dma_addr,
-    input  wire [                31:0] itcm_dma_wdata,
-    input  wire [                 3:0] itcm_dma_wstrb,
-    output wire                        itcm_dma_rvalid,
-    output wire [                31:0] itcm_dma_rdata
+    input  wire [            31:0] itcm_dma_wdata,
+    input  wire [             3:0] itcm_dma_wstrb,
+    output wire                    itcm_dma_rvalid,
+    output wire [            31:0] itcm_dma_rdata
 );
 
   localparam integer Banks = 2;
@@ -38,13 +39,13 @@ module dkd_itcm (
   localparam [1:0] RmwWrite = 2'd2;
 
   // address fields
-  wire            p_bank = p_addr[4];
-  wire [RowW-1:0] p_row = p_addr[`DKD_ITCM_AW-1:5];
-  wire            s_bank = s_addr[4];
-  wire [RowW-1:0] s_row = s_addr[`DKD_ITCM_AW-1:5];
-  wire            dma_bank = itcm_dma_addr[4];
-  wire [     1:0] dma_lane = itcm_dma_addr[3:2];
-  wire [RowW-1:0] dma_row = itcm_dma_addr[`DKD_ITCM_AW-1:5];
+  wire             p_bank = p_addr[4];
+  wire [ RowW-1:0] p_row = p_addr[`DKD_ITCM_AW-1:5];
+  wire             s_bank = s_addr[4];
+  wire [ RowW-1:0] s_row = s_addr[`DKD_ITCM_AW-1:5];
+  wire             dma_bank = itcm_dma_addr[4];
+  wire [      1:0] dma_lane = itcm_dma_addr[3:2];
+  wire [ RowW-1:0] dma_row = itcm_dma_addr[`DKD_ITCM_AW-1:5];
 
   // bank claims, port p first
   wire [Banks-1:0] p_use;
@@ -63,30 +64,30 @@ module dkd_itcm (
   endgenerate
 
   // dma takes only a bank that neither fetch port claims
-  reg  [       1:0] rmw_state_reg;
-  reg               rmw_bank_reg;
-  reg  [       1:0] rmw_lane_reg;
-  reg  [  RowW-1:0] rmw_row_reg;
-  reg  [      31:0] rmw_wdata_reg;
-  reg  [       3:0] rmw_strb_reg;
-  reg  [ WordW-1:0] rmw_word_reg;
-  reg               dma_read_reg;
-  reg               dma_bank_reg;
-  reg  [       1:0] dma_lane_reg;
+  reg  [      1:0] rmw_state_reg;
+  reg              rmw_bank_reg;
+  reg  [      1:0] rmw_lane_reg;
+  reg  [ RowW-1:0] rmw_row_reg;
+  reg  [     31:0] rmw_wdata_reg;
+  reg  [      3:0] rmw_strb_reg;
+  reg  [WordW-1:0] rmw_word_reg;
+  reg              dma_read_reg;
+  reg              dma_bank_reg;
+  reg  [      1:0] dma_lane_reg;
 
-  wire              dma_full = itcm_dma_we & (itcm_dma_wstrb == 4'hF);
-  wire              rmw_write_go = (rmw_state_reg == RmwWrite) & ~fetch_use[rmw_bank_reg];
+  wire             dma_full = itcm_dma_we & (itcm_dma_wstrb == 4'hF);
+  wire             rmw_write_go = (rmw_state_reg == RmwWrite) & ~fetch_use[rmw_bank_reg];
 
   assign itcm_dma_gnt = rst_n & itcm_dma_req & (rmw_state_reg == RmwIdle) & ~fetch_use[dma_bank];
 
   // ram outputs
-  wire [Banks*Lanes*WordW-1:0] ram_rdata;
+  wire    [Banks*Lanes*WordW-1:0] ram_rdata;
 
   // byte merge of a partial write
-  wire [      2:0] rmw_sel = {rmw_bank_reg, rmw_lane_reg};
-  wire [WordW-1:0] rmw_old = ram_rdata[rmw_sel*WordW+:WordW];
-  reg  [     31:0] rmw_merged;
-  integer byte_index;
+  wire    [                  2:0] rmw_sel = {rmw_bank_reg, rmw_lane_reg};
+  wire    [            WordW-1:0] rmw_old = ram_rdata[rmw_sel*WordW+:WordW];
+  reg     [                 31:0] rmw_merged;
+  integer                         byte_index;
 
   always @(*) begin
     for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
@@ -131,6 +132,29 @@ module dkd_itcm (
       rmw_word_reg <= {Spare, rmw_merged != `DKD_NOP, rmw_merged};
     end
   end
+
+  // a bank that dma waited for is left to it by port s in the next cycle
+  reg  [Banks-1:0] dma_wait_reg;
+  wire [Banks-1:0] dma_want;
+  wire [Banks-1:0] dma_served;
+
+  generate
+    for (bank = 0; bank < Banks; bank = bank + 1) begin : g_wait
+      assign dma_want[bank] = (itcm_dma_req & (rmw_state_reg == RmwIdle) & (dma_bank == bank)) |
+          ((rmw_state_reg == RmwWrite) & (rmw_bank_reg == bank));
+      assign dma_served[bank] = (itcm_dma_gnt & (dma_bank == bank)) | (rmw_write_go & (rmw_bank_reg == bank));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_wait_reg <= {Banks{1'b0}};
+    end else begin
+      dma_wait_reg <= dma_want & ~dma_served;
+    end
+  end
+
+  assign s_yield = dma_wait_reg;
 
   // full-word dma write data
   wire [WordW-1:0] dma_word = {Spare, itcm_dma_wdata != `DKD_NOP, itcm_dma_wdata};

@@ -1,24 +1,24 @@
 `include "dkd_defs.vh"
 
 module dkd_pktdec (
-    input  wire                                pkt_fault,
-    input  wire [                        31:0] pkt_pc,
-    input  wire [    `DKD_NSLOT*`DKD_XLEN-1:0] pkt_insn,
-    input  wire [              `DKD_NSLOT-1:0] pkt_insn_valid,
+    input  wire                             pkt_fault,
+    input  wire [                     31:0] pkt_pc,
+    input  wire [ `DKD_NSLOT*`DKD_XLEN-1:0] pkt_insn,
+    input  wire [           `DKD_NSLOT-1:0] pkt_insn_valid,
     output wire [`DKD_NSLOT*`DKD_UOP_W-1:0] pkt_uop,
-    output wire                                pkt_trap
+    output wire                             pkt_trap
 );
 
   localparam integer S = `DKD_NSLOT;
   localparam integer U = `DKD_UOP_W;
   localparam integer TrapPos = S - 1;
 
-  wire [            S*U-1:0] dec_uop;
+  wire [          S*U-1:0] dec_uop;
   wire [S*`DKD_KIND_W-1:0] dec_kind;
-  wire [              S-1:0] dec_illegal;
-  wire [              S-1:0] kind_bad;
-  wire [            S*5-1:0] dest;
-  wire [              S-1:0] dest_we;
+  wire [            S-1:0] dec_illegal;
+  wire [            S-1:0] kind_bad;
+  wire [          S*5-1:0] dest;
+  wire [            S-1:0] dest_we;
 
   // one decoder per position
   genvar pos;
@@ -62,12 +62,12 @@ module dkd_pktdec (
   end
 
   // trap pseudo-op in the last position
-  wire             illegal = (|dec_illegal) | (|kind_bad) | rd_clash;
+  wire illegal = (|dec_illegal) | (|kind_bad) | rd_clash;
   localparam [31:0] CauseFault = `DKD_EXC_INSN_FAULT;
   localparam [31:0] CauseIllegal = `DKD_EXC_ILLEGAL;
-  wire [4:0] cause = pkt_fault ? CauseFault[4:0] : CauseIllegal[4:0];
-  wire [     31:0] tval = pkt_fault ? pkt_pc : 32'd0;
-  reg  [    U-1:0] trap_uop;
+  wire [  4:0] cause = pkt_fault ? CauseFault[4:0] : CauseIllegal[4:0];
+  wire [ 31:0] tval = pkt_fault ? pkt_pc : 32'd0;
+  reg  [U-1:0] trap_uop;
 
   always @(*) begin
     trap_uop = {U{1'b0}};

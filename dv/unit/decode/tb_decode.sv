@@ -72,12 +72,12 @@ module tb_decode;
   );
 
   // packet decoder
-  logic             pkt_fault;
-  logic [     31:0] pkt_pc;
-  logic [S*32-1:0]  pkt_insn;
-  logic [    S-1:0] pkt_valid;
-  logic [S*U-1:0]   pkt_uop;
-  logic             pkt_trap;
+  logic            pkt_fault;
+  logic [    31:0] pkt_pc;
+  logic [S*32-1:0] pkt_insn;
+  logic [   S-1:0] pkt_valid;
+  logic [ S*U-1:0] pkt_uop;
+  logic            pkt_trap;
 
   dkd_pktdec u_pktdec (
       .pkt_fault     (pkt_fault),
@@ -89,10 +89,10 @@ module tb_decode;
   );
 
   // expected-value table, one row per operation and field rule
-  function automatic void add(string name, bit [31:0] mask, bit [31:0] match, bit [3:0] fu, bit [4:0] op,
-                              bit [1:0] kind, bit rd, bit rs1, bit rs2, imm_kind_e imm, bit imm_sel = 0,
-                              bit pc_sel = 0, bit acc = 0, bit acc_re = 0, bit acc_we = 0, bit mac_mod = 0,
-                              bit serial = 0);
+  function automatic void add(string name, bit [31:0] mask, bit [31:0] match, bit [3:0] fu,
+                              bit [4:0] op, bit [1:0] kind, bit rd, bit rs1, bit rs2,
+                              imm_kind_e imm, bit imm_sel = 0, bit pc_sel = 0, bit acc = 0,
+                              bit acc_re = 0, bit acc_we = 0, bit mac_mod = 0, bit serial = 0);
     entry_t e;
     e.name = name;
     e.mask = mask;
@@ -140,16 +140,35 @@ module tb_decode;
 
   function automatic void build_table();
     string alu_names[8] = '{"add", "sll", "slt", "sltu", "xor", "srl", "or", "and"};
-    bit [4:0] alu_ops[8] = '{`DKD_ALU_ADD, `DKD_ALU_SLL, `DKD_ALU_SLT, `DKD_ALU_SLTU, `DKD_ALU_XOR,
-                             `DKD_ALU_SRL, `DKD_ALU_OR, `DKD_ALU_AND};
+    bit [4:0] alu_ops[8] = '{
+        (`DKD_ALU_ADD),
+        (`DKD_ALU_SLL),
+        (`DKD_ALU_SLT),
+        (`DKD_ALU_SLTU),
+        (`DKD_ALU_XOR),
+        (`DKD_ALU_SRL),
+        (`DKD_ALU_OR),
+        (`DKD_ALU_AND)
+    };
     string c0_names[8] = '{"sadd", "ssub", "saddh", "ssubh", "srar", "slls", "sat16", "abss"};
-    bit [4:0] c0_ops[8] = '{`DKD_ALU_SADD, `DKD_ALU_SSUB, `DKD_ALU_SADDH, `DKD_ALU_SSUBH, `DKD_ALU_SRAR,
-                            `DKD_ALU_SLLS, `DKD_ALU_SAT16, `DKD_ALU_ABSS};
+    bit [4:0] c0_ops[8] = '{
+        (`DKD_ALU_SADD),
+        (`DKD_ALU_SSUB),
+        (`DKD_ALU_SADDH),
+        (`DKD_ALU_SSUBH),
+        (`DKD_ALU_SRAR),
+        (`DKD_ALU_SLLS),
+        (`DKD_ALU_SAT16),
+        (`DKD_ALU_ABSS)
+    };
     int load_f3[5] = '{0, 1, 2, 4, 5};
     int branch_f3[6] = '{0, 1, 4, 5, 6, 7};
     int cmo_addr[3] = '{int'(`DKD_F7_DCLEAN), int'(`DKD_F7_DINVAL), int'(`DKD_F7_DFLUSH)};
     int cmo_all[4] = '{
-        int'(`DKD_F7_DCLEANALL), int'(`DKD_F7_DINVALALL), int'(`DKD_F7_DFLUSHALL), int'(`DKD_F7_IINVALALL)
+        int'(`DKD_F7_DCLEANALL),
+        int'(`DKD_F7_DINVALALL),
+        int'(`DKD_F7_DFLUSHALL),
+        int'(`DKD_F7_IINVALALL)
     };
 
     // rv32i upper immediates and jumps
@@ -164,8 +183,8 @@ module tb_decode;
           5'(branch_f3[i]), KLs, 0, 1, 1, IMM_B);
     end
     foreach (load_f3[i]) begin
-      add($sformatf("load%0d", load_f3[i]), MaskOF3, 32'h03 | f3(load_f3[i]), `DKD_FU_LSU, 5'(load_f3[i]), KLs,
-          1, 1, 0, IMM_I);
+      add($sformatf("load%0d", load_f3[i]), MaskOF3, 32'h03 | f3(load_f3[i]), `DKD_FU_LSU,
+          5'(load_f3[i]), KLs, 1, 1, 0, IMM_I);
     end
     add("sb", MaskOF3, 32'h23 | f3(0), `DKD_FU_LSU, `DKD_LSU_SB, KLs, 0, 1, 1, IMM_S);
     add("sh", MaskOF3, 32'h23 | f3(1), `DKD_FU_LSU, `DKD_LSU_SH, KLs, 0, 1, 1, IMM_S);
@@ -180,7 +199,8 @@ module tb_decode;
     add("andi", MaskOF3, 32'h13 | f3(7), `DKD_FU_ALU, `DKD_ALU_AND, KAlu, 1, 1, 0, IMM_I, 1);
     add("slli", MaskR, 32'h13 | f3(1), `DKD_FU_ALU, `DKD_ALU_SLL, KAlu, 1, 1, 0, IMM_SHAMT, 1);
     add("srli", MaskR, 32'h13 | f3(5), `DKD_FU_ALU, `DKD_ALU_SRL, KAlu, 1, 1, 0, IMM_SHAMT, 1);
-    add("srai", MaskR, 32'h13 | f3(5) | f7(32), `DKD_FU_ALU, `DKD_ALU_SRA, KAlu, 1, 1, 0, IMM_SHAMT, 1);
+    add("srai", MaskR, 32'h13 | f3(5) | f7(32), `DKD_FU_ALU, `DKD_ALU_SRA, KAlu, 1, 1, 0, IMM_SHAMT,
+        1);
 
     // op and rv32m
     foreach (alu_names[i]) begin
@@ -190,8 +210,10 @@ module tb_decode;
     add("sra", MaskR, 32'h33 | f3(5) | f7(32), `DKD_FU_ALU, `DKD_ALU_SRA, KAlu, 1, 1, 1, IMM_NONE);
     add("mul", MaskR, 32'h33 | f3(0) | f7(1), `DKD_FU_MUL, `DKD_MUL_MUL, KMac, 1, 1, 1, IMM_NONE);
     add("mulh", MaskR, 32'h33 | f3(1) | f7(1), `DKD_FU_MUL, `DKD_MUL_MULH, KMac, 1, 1, 1, IMM_NONE);
-    add("mulhsu", MaskR, 32'h33 | f3(2) | f7(1), `DKD_FU_MUL, `DKD_MUL_MULHSU, KMac, 1, 1, 1, IMM_NONE);
-    add("mulhu", MaskR, 32'h33 | f3(3) | f7(1), `DKD_FU_MUL, `DKD_MUL_MULHU, KMac, 1, 1, 1, IMM_NONE);
+    add("mulhsu", MaskR, 32'h33 | f3(2) | f7(1), `DKD_FU_MUL, `DKD_MUL_MULHSU, KMac, 1, 1, 1,
+        IMM_NONE);
+    add("mulhu", MaskR, 32'h33 | f3(3) | f7(1), `DKD_FU_MUL, `DKD_MUL_MULHU, KMac, 1, 1, 1,
+        IMM_NONE);
     add("div", MaskR, 32'h33 | f3(4) | f7(1), `DKD_FU_DIV, `DKD_DIV_DIV, KMac, 1, 1, 1, IMM_NONE);
     add("divu", MaskR, 32'h33 | f3(5) | f7(1), `DKD_FU_DIV, `DKD_DIV_DIVU, KMac, 1, 1, 1, IMM_NONE);
     add("rem", MaskR, 32'h33 | f3(6) | f7(1), `DKD_FU_DIV, `DKD_DIV_REM, KMac, 1, 1, 1, IMM_NONE);
@@ -199,26 +221,40 @@ module tb_decode;
 
     // fences and system
     add("fence", MaskOF3, 32'h0F, `DKD_FU_LSU, `DKD_LSU_FENCE, KLs, 0, 0, 0, IMM_NONE, .serial(1));
-    add("fence.i", MaskOF3, 32'h0F | f3(1), `DKD_FU_SYS, `DKD_SYS_FENCEI, KLs, 0, 0, 0, IMM_NONE, .serial(1));
-    add("ecall", MaskAll, 32'h0000_0073, `DKD_FU_SYS, `DKD_SYS_ECALL, KLs, 0, 0, 0, IMM_NONE, .serial(1));
-    add("ebreak", MaskAll, 32'h0010_0073, `DKD_FU_SYS, `DKD_SYS_EBREAK, KLs, 0, 0, 0, IMM_NONE, .serial(1));
-    add("mret", MaskAll, 32'h3020_0073, `DKD_FU_SYS, `DKD_SYS_MRET, KLs, 0, 0, 0, IMM_NONE, .serial(1));
-    add("wfi", MaskAll, 32'h1050_0073, `DKD_FU_SYS, `DKD_SYS_WFI, KLs, 0, 0, 0, IMM_NONE, .serial(1));
-    add("csrrw", MaskOF3, 32'h73 | f3(1), `DKD_FU_CSR, `DKD_CSR_RW, KLs, 1, 1, 0, IMM_CSR, .serial(1));
-    add("csrrs", MaskOF3, 32'h73 | f3(2), `DKD_FU_CSR, `DKD_CSR_RS, KLs, 1, 1, 0, IMM_CSR, .serial(1));
-    add("csrrc", MaskOF3, 32'h73 | f3(3), `DKD_FU_CSR, `DKD_CSR_RC, KLs, 1, 1, 0, IMM_CSR, .serial(1));
-    add("csrrwi", MaskOF3, 32'h73 | f3(5), `DKD_FU_CSR, `DKD_CSR_RWI, KLs, 1, 0, 0, IMM_CSR, .serial(1));
-    add("csrrsi", MaskOF3, 32'h73 | f3(6), `DKD_FU_CSR, `DKD_CSR_RSI, KLs, 1, 0, 0, IMM_CSR, .serial(1));
-    add("csrrci", MaskOF3, 32'h73 | f3(7), `DKD_FU_CSR, `DKD_CSR_RCI, KLs, 1, 0, 0, IMM_CSR, .serial(1));
+    add("fence.i", MaskOF3, 32'h0F | f3(1), `DKD_FU_SYS, `DKD_SYS_FENCEI, KLs, 0, 0, 0, IMM_NONE,
+        .serial(1));
+    add("ecall", MaskAll, 32'h0000_0073, `DKD_FU_SYS, `DKD_SYS_ECALL, KLs, 0, 0, 0, IMM_NONE,
+        .serial(1));
+    add("ebreak", MaskAll, 32'h0010_0073, `DKD_FU_SYS, `DKD_SYS_EBREAK, KLs, 0, 0, 0, IMM_NONE,
+        .serial(1));
+    add("mret", MaskAll, 32'h3020_0073, `DKD_FU_SYS, `DKD_SYS_MRET, KLs, 0, 0, 0, IMM_NONE,
+        .serial(1));
+    add("wfi", MaskAll, 32'h1050_0073, `DKD_FU_SYS, `DKD_SYS_WFI, KLs, 0, 0, 0, IMM_NONE,
+        .serial(1));
+    add("csrrw", MaskOF3, 32'h73 | f3(1), `DKD_FU_CSR, `DKD_CSR_RW, KLs, 1, 1, 0, IMM_CSR,
+        .serial(1));
+    add("csrrs", MaskOF3, 32'h73 | f3(2), `DKD_FU_CSR, `DKD_CSR_RS, KLs, 1, 1, 0, IMM_CSR,
+        .serial(1));
+    add("csrrc", MaskOF3, 32'h73 | f3(3), `DKD_FU_CSR, `DKD_CSR_RC, KLs, 1, 1, 0, IMM_CSR,
+        .serial(1));
+    add("csrrwi", MaskOF3, 32'h73 | f3(5), `DKD_FU_CSR, `DKD_CSR_RWI, KLs, 1, 0, 0, IMM_CSR,
+        .serial(1));
+    add("csrrsi", MaskOF3, 32'h73 | f3(6), `DKD_FU_CSR, `DKD_CSR_RSI, KLs, 1, 0, 0, IMM_CSR,
+        .serial(1));
+    add("csrrci", MaskOF3, 32'h73 | f3(7), `DKD_FU_CSR, `DKD_CSR_RCI, KLs, 1, 0, 0, IMM_CSR,
+        .serial(1));
 
     // lr and sc, aq and rl free
-    add("lr.w", 32'hF9F0_707F, 32'h1000_202F, `DKD_FU_LSU, `DKD_LSU_LR, KLs, 1, 1, 0, IMM_NONE, .serial(1));
-    add("sc.w", 32'hF800_707F, 32'h1800_202F, `DKD_FU_LSU, `DKD_LSU_SC, KLs, 1, 1, 1, IMM_NONE, .serial(1));
+    add("lr.w", 32'hF9F0_707F, 32'h1000_202F, `DKD_FU_LSU, `DKD_LSU_LR, KLs, 1, 1, 0, IMM_NONE,
+        .serial(1));
+    add("sc.w", 32'hF800_707F, 32'h1800_202F, `DKD_FU_LSU, `DKD_LSU_SC, KLs, 1, 1, 1, IMM_NONE,
+        .serial(1));
 
     // custom-0 and custom-1
     foreach (c0_names[i]) begin
       if (i >= 6) begin
-        add(c0_names[i], MaskR | MaskRs2, 32'h0B | f3(i), `DKD_FU_ALU, c0_ops[i], KAlu, 1, 1, 0, IMM_NONE);
+        add(c0_names[i], MaskR | MaskRs2, 32'h0B | f3(i), `DKD_FU_ALU, c0_ops[i], KAlu, 1, 1, 0,
+            IMM_NONE);
       end else begin
         add(c0_names[i], MaskR, 32'h0B | f3(i), `DKD_FU_ALU, c0_ops[i], KAlu, 1, 1, 1, IMM_NONE);
       end
@@ -227,14 +263,14 @@ module tb_decode;
     add("sllsi", MaskR, 32'h2B | f3(5), `DKD_FU_ALU, `DKD_ALU_SLLS, KAlu, 1, 1, 0, IMM_SHAMT, 1);
 
     // custom-2, accumulator in funct7[1:0]
-    add("dmac", MaskF7Hi | MaskOF3 | MaskRd, 32'h5B, `DKD_FU_MAC, `DKD_MAC_DMAC, KMac, 0, 1, 1, IMM_NONE,
-        .acc(1), .acc_re(1), .acc_we(1), .mac_mod(1));
-    add("dmul", MaskF7Hi | MaskOF3 | MaskRd, 32'h5B | f3(1), `DKD_FU_MAC, `DKD_MAC_DMUL, KMac, 0, 1, 1,
-        IMM_NONE, .acc(1), .acc_we(1), .mac_mod(1));
-    add("accclr", MaskF7Hi | MaskF7Mid | MaskOF3 | MaskRd | MaskRs1 | MaskRs2, 32'h5B | f3(2), `DKD_FU_MAC,
-        `DKD_MAC_ACCCLR, KMac, 0, 0, 0, IMM_NONE, .acc(1), .acc_we(1));
-    add("accw", MaskF7Hi | MaskF7Mid | MaskOF3 | MaskRd | MaskRs2, 32'h5B | f3(3), `DKD_FU_MAC, `DKD_MAC_ACCW,
-        KMac, 0, 1, 0, IMM_NONE, .acc(1), .acc_we(1));
+    add("dmac", MaskF7Hi | MaskOF3 | MaskRd, 32'h5B, `DKD_FU_MAC, `DKD_MAC_DMAC, KMac, 0, 1, 1,
+        IMM_NONE, .acc(1), .acc_re(1), .acc_we(1), .mac_mod(1));
+    add("dmul", MaskF7Hi | MaskOF3 | MaskRd, 32'h5B | f3(1), `DKD_FU_MAC, `DKD_MAC_DMUL, KMac, 0, 1,
+        1, IMM_NONE, .acc(1), .acc_we(1), .mac_mod(1));
+    add("accclr", MaskF7Hi | MaskF7Mid | MaskOF3 | MaskRd | MaskRs1 | MaskRs2, 32'h5B | f3(2),
+        `DKD_FU_MAC, `DKD_MAC_ACCCLR, KMac, 0, 0, 0, IMM_NONE, .acc(1), .acc_we(1));
+    add("accw", MaskF7Hi | MaskF7Mid | MaskOF3 | MaskRd | MaskRs2, 32'h5B | f3(3), `DKD_FU_MAC,
+        `DKD_MAC_ACCW, KMac, 0, 1, 0, IMM_NONE, .acc(1), .acc_we(1));
     add("accwh", MaskF7Hi | MaskF7Mid | MaskOF3 | MaskRd | MaskRs2, 32'h5B | f3(4), `DKD_FU_MAC,
         `DKD_MAC_ACCWH, KMac, 0, 1, 0, IMM_NONE, .acc(1), .acc_re(1), .acc_we(1));
     add("accr", MaskF7Hi | MaskF7Mid | MaskOF3 | MaskRs1 | MaskRs2, 32'h5B | f3(5), `DKD_FU_MAC,
@@ -247,12 +283,13 @@ module tb_decode;
     // custom-3
     add("tcreate", MaskF7Hi | MaskOF3, 32'h7B, `DKD_FU_THR, `DKD_THR_CREATE, KLs, 1, 1, 1, IMM_PRIO,
         .serial(1));
-    add("tjoin", MaskF7 | MaskOF3 | MaskRd | MaskRs2, 32'h7B | f3(1), `DKD_FU_THR, `DKD_THR_JOIN, KLs, 0, 1, 0,
-        IMM_NONE, .serial(1));
-    add("texit", MaskAll, 32'h7B | f3(2), `DKD_FU_THR, `DKD_THR_EXIT, KLs, 0, 0, 0, IMM_NONE, .serial(1));
+    add("tjoin", MaskF7 | MaskOF3 | MaskRd | MaskRs2, 32'h7B | f3(1), `DKD_FU_THR, `DKD_THR_JOIN,
+        KLs, 0, 1, 0, IMM_NONE, .serial(1));
+    add("texit", MaskAll, 32'h7B | f3(2), `DKD_FU_THR, `DKD_THR_EXIT, KLs, 0, 0, 0, IMM_NONE,
+        .serial(1));
     foreach (cmo_addr[i]) begin
-      add($sformatf("cmo%0d", cmo_addr[i]), MaskF7 | MaskOF3 | MaskRd | MaskRs2, 32'h7B | f3(3) | f7(cmo_addr[i]),
-          `DKD_FU_CMO, 5'(cmo_addr[i]), KLs, 0, 1, 0, IMM_NONE, .serial(1));
+      add($sformatf("cmo%0d", cmo_addr[i]), MaskF7 | MaskOF3 | MaskRd | MaskRs2, 32'h7B | f3(3
+          ) | f7(cmo_addr[i]), `DKD_FU_CMO, 5'(cmo_addr[i]), KLs, 0, 1, 0, IMM_NONE, .serial(1));
     end
     foreach (cmo_all[i]) begin
       add($sformatf("cmo%0d", cmo_all[i]), MaskAll, 32'h7B | f3(3) | f7(cmo_all[i]), `DKD_FU_CMO,
@@ -288,7 +325,8 @@ module tb_decode;
     return hit;
   endfunction
 
-  function automatic bit [U-1:0] model_uop(bit valid, bit [31:0] w, output bit illegal, output bit [1:0] kind);
+  function automatic bit [U-1:0] model_uop(bit valid, bit [31:0] w, output bit illegal,
+                                           output bit [1:0] kind);
     bit [U-1:0] u = '0;
     int row;
     entry_t e;
@@ -340,14 +378,14 @@ module tb_decode;
     bit valid = (w != `DKD_NOP);
     want = model_uop(valid, w, want_illegal, want_kind);
     dut_valid = valid;
-    dut_insn  = w;
+    dut_insn = w;
     #1;
     if (dut_uop !== want || dut_illegal !== want_illegal || (valid && !want_illegal && dut_kind !== want_kind)) begin
       $display("insn %08h valid %0d", w, valid);
       $display("  uop  got %h", dut_uop);
       $display("  uop want %h", want);
-      $display("  illegal got %0d want %0d, kind got %0d want %0d", dut_illegal, want_illegal, dut_kind,
-               want_kind);
+      $display("  illegal got %0d want %0d, kind got %0d want %0d", dut_illegal, want_illegal,
+               dut_kind, want_kind);
       $fatal(1, "decode mismatch");
     end
     checked++;
@@ -398,7 +436,8 @@ module tb_decode;
     end
     #1;
     if (pkt_uop !== want || pkt_trap !== bad) begin
-      $display("packet %08h %08h %08h %08h fault %0d", words[0], words[1], words[2], words[3], fault);
+      $display("packet %08h %08h %08h %08h fault %0d", words[0], words[1], words[2], words[3],
+               fault);
       for (int pos = 0; pos < S; pos++) begin
         $display("  pos %0d got %h want %h", pos, pkt_uop[pos*U+:U], want[pos*U+:U]);
       end
@@ -416,7 +455,10 @@ module tb_decode;
     int row;
     if ($urandom_range(0, 19) == 0) return $urandom;
     if ($urandom_range(0, 5) == 0) return `DKD_NOP;
-    do row = $urandom_range(0, table_q.size() - 1); while (table_q[row].kind != kind && $urandom_range(0, 9) != 0);
+    for (int tries = 0; tries < 10; tries++) begin
+      row = $urandom_range(0, table_q.size() - 1);
+      if (table_q[row].kind == kind) break;
+    end
     return sample_row(row);
   endfunction
 
@@ -460,7 +502,8 @@ module tb_decode;
     // random words on the used major opcodes, then any word
     for (int n = 0; n < RandomWords; n++) begin
       automatic bit [6:0] opcode;
-      case ($urandom_range(0, 15))
+      automatic int choice = $urandom_range(0, 15);
+      case (choice)
         0: opcode = `DKD_OPC_LOAD;
         1: opcode = `DKD_OPC_CUSTOM0;
         2: opcode = `DKD_OPC_MISC_MEM;
@@ -517,10 +560,11 @@ module tb_decode;
     if (!trapped) $fatal(1, "fetch fault not trapped");
 
     if (legal_seen < 10000 || illegal_seen < 10000 || traps < 1000 || clean < 1000) begin
-      $fatal(1, "weak coverage: legal %0d illegal %0d traps %0d clean %0d", legal_seen, illegal_seen, traps, clean);
+      $fatal(1, "weak coverage: legal %0d illegal %0d traps %0d clean %0d", legal_seen,
+             illegal_seen, traps, clean);
     end
-    $display("checked %0d operations (%0d legal, %0d illegal) and %0d packets (%0d trapped)", checked, legal_seen,
-             illegal_seen, traps + clean, traps);
+    $display("checked %0d operations (%0d legal, %0d illegal) and %0d packets (%0d trapped)",
+             checked, legal_seen, illegal_seen, traps + clean, traps);
     $display("TEST PASSED");
     $finish;
   end

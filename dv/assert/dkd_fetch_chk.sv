@@ -1,0 +1,91 @@
+`include "dkd_defs.vh"
+
+module dkd_fetch_chk #(
+    parameter int C = `DKD_NCTX,
+    parameter int COUNT_W = 3
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [         C-1:0] fe_head_valid,
+    input logic [      C*32-1:0] fe_head_pc,
+    input logic [         C-1:0] mg_head_pop,
+    input logic [         C-1:0] fe_redirect_valid,
+    input logic [`DKD_CTX_W-1:0] primary_ctx,
+    input logic                  primary_valid,
+    input logic                  p_fire,
+    input logic                  s_fire,
+    input logic [`DKD_CTX_W-1:0] s_ctx,
+    input logic                  p_f2_busy,
+    input logic [`DKD_CTX_W-1:0] p_f2_ctx,
+    input logic                  p_pb_busy,
+    input logic [`DKD_CTX_W-1:0] p_pb_ctx,
+    input logic                  s_f2_busy,
+    input logic [`DKD_CTX_W-1:0] s_f2_ctx,
+    input logic                  s_pb_busy,
+    input logic [`DKD_CTX_W-1:0] s_pb_ctx,
+    input logic                  p_pb_push,
+    input logic                  s_pb_push,
+    input logic [ C*COUNT_W-1:0] buf_count
+);
+
+  // port s never serves the primary, and one context is fetched by one port
+  a_s_not_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fire |-> !(primary_valid && s_ctx == primary_ctx));
+  a_p_only_primary :
+  assert property (@(posedge clk) disable iff (!rst_n) p_fire |-> primary_valid);
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(p_pb_push && s_pb_push && p_pb_ctx == s_pb_ctx));
+
+  // per-context buffer credit
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < C; ctx++) begin : g_ctx
+      wire [3:0] flight = 4'(p_f2_busy && p_f2_ctx == ctx) + 4'(s_f2_busy && s_f2_ctx == ctx) +
+          4'(p_pb_busy && p_pb_ctx == ctx) + 4'(s_pb_busy && s_pb_ctx == ctx);
+
+      a_credit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          4'(buf_count[ctx*COUNT_W+:COUNT_W]) + flight <= 4'd4);
+      a_redirect_empties :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_redirect_valid[ctx] |=> !fe_head_valid[ctx]);
+      a_head_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_head_valid[ctx] && !mg_head_pop[ctx] && !fe_redirect_valid[ctx] |=>
+          fe_head_valid[ctx] && fe_head_pc[ctx*32+:32] == $past(
+          fe_head_pc[ctx*32+:32]
+      ));
+      a_head_aligned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_head_valid[ctx] |-> fe_head_pc[ctx*32+:4] == 4'd0);
+    end
+  endgenerate
+
+endmodule
+
+bind dkd_fetch dkd_fetch_chk u_fetch_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fe_head_valid    (fe_head_valid),
+    .fe_head_pc       (fe_head_pc),
+    .mg_head_pop      (mg_head_pop),
+    .fe_redirect_valid(fe_redirect_valid),
+    .primary_ctx      (primary_ctx),
+    .primary_valid    (primary_valid),
+    .p_fire           (p_fire),
+    .s_fire           (s_fire),
+    .s_ctx            (s_ctx),
+    .p_f2_busy        (p_f2_busy),
+    .p_f2_ctx         (p_f2_ctx),
+    .p_pb_busy        (p_pb_busy),
+    .p_pb_ctx         (p_pb_ctx),
+    .s_f2_busy        (s_f2_busy),
+    .s_f2_ctx         (s_f2_ctx),
+    .s_pb_busy        (s_pb_busy),
+    .s_pb_ctx         (s_pb_ctx),
+    .p_pb_push        (p_pb_push),
+    .s_pb_push        (s_pb_push),
+    .buf_count        (buf_count)
+);

@@ -1,0 +1,635 @@
+`include "dkd_defs.vh"
+
+module tb_fetch;
+
+  localparam int C = `DKD_NCTX;
+  localparam int S = `DKD_NSLOT;
+  localparam int U = `DKD_UOP_W;
+  localparam int PW = `DKD_PRED_W;
+  localparam int RunCycles = 1500;
+  localparam int WatchdogCycles = 200000;
+  localparam bit [31:0] Nop = `DKD_NOP;
+
+  // packet kinds of the test programs
+  typedef enum int {
+    PK_SEQ,
+    PK_BRANCH,
+    PK_JUMP,
+    PK_CALL,
+    PK_RET
+  } pkt_kind_e;
+
+  localparam bit [31:0] PrimaryStart = 32'h0000_0000;
+  localparam int PrimarySeq = 64;
+  localparam bit [31:0] LoopHead = 32'h0000_0400;
+  localparam bit [31:0] LoopTail = 32'h0000_0410;
+  localparam bit [31:0] Ctx1Start = 32'h0000_1000;
+  localparam bit [31:0] Ctx2Start = 32'h0000_2000;
+  localparam bit [31:0] Ctx2Outside = 32'h0001_0000;
+  localparam bit [31:0] Ctx3Start = 32'h0000_3000;
+  localparam bit [31:0] Ctx3Func = 32'h0000_3880;
+  localparam bit [31:0] ScratchBase = 32'h0000_8000;
+  localparam bit [31:0] EmptiedPacket = Ctx1Start + 32'h10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: fetch test did not finish");
+  end
+
+  // dut
+  logic [C-1:0] fe_head_valid;
+  logic [C*32-1:0] fe_head_pc;
+  logic [C*S*U-1:0] fe_head_uop;
+  logic [C-1:0] fe_head_pred_taken;
+  logic [C*32-1:0] fe_head_pred_pc;
+  logic [C*PW-1:0] fe_head_pred_info;
+  logic [C-1:0] mg_head_pop;
+  logic [C-1:0] fe_redirect_valid;
+  logic [C*32-1:0] fe_redirect_pc;
+  logic [C-1:0] ctx_fetch_en;
+  logic [1:0] primary_ctx;
+  logic primary_valid;
+  logic bp_upd_valid;
+  logic [1:0] bp_upd_ctx;
+  logic [31:0] bp_upd_pc;
+  logic bp_upd_taken;
+  logic [31:0] bp_upd_target;
+  logic bp_upd_is_call;
+  logic bp_upd_is_ret;
+  logic bp_upd_is_cond;
+  logic bp_upd_mispredict;
+  logic [PW-1:0] bp_upd_info;
+  logic itcm_dma_req;
+  logic itcm_dma_gnt;
+  logic itcm_dma_we;
+  logic [`DKD_ITCM_AW-1:2] itcm_dma_addr;
+  logic [31:0] itcm_dma_wdata;
+  logic [3:0] itcm_dma_wstrb;
+  logic itcm_dma_rvalid;
+  logic [31:0] itcm_dma_rdata;
+
+  dkd_fetch u_fetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_head_valid     (fe_head_valid),
+      .fe_head_pc        (fe_head_pc),
+      .fe_head_uop       (fe_head_uop),
+      .fe_head_pred_taken(fe_head_pred_taken),
+      .fe_head_pred_pc   (fe_head_pred_pc),
+      .fe_head_pred_info (fe_head_pred_info),
+      .mg_head_pop       (mg_head_pop),
+      .fe_redirect_valid (fe_redirect_valid),
+      .fe_redirect_pc    (fe_redirect_pc),
+      .ctx_fetch_en      (ctx_fetch_en),
+      .primary_ctx       (primary_ctx),
+      .primary_valid     (primary_valid),
+      .bp_upd_valid      (bp_upd_valid),
+      .bp_upd_ctx        (bp_upd_ctx),
+      .bp_upd_pc         (bp_upd_pc),
+      .bp_upd_taken      (bp_upd_taken),
+      .bp_upd_target     (bp_upd_target),
+      .bp_upd_is_call    (bp_upd_is_call),
+      .bp_upd_is_ret     (bp_upd_is_ret),
+      .bp_upd_is_cond    (bp_upd_is_cond),
+      .bp_upd_mispredict (bp_upd_mispredict),
+      .bp_upd_info       (bp_upd_info),
+      .itcm_dma_req      (itcm_dma_req),
+      .itcm_dma_gnt      (itcm_dma_gnt),
+      .itcm_dma_we       (itcm_dma_we),
+      .itcm_dma_addr     (itcm_dma_addr),
+      .itcm_dma_wdata    (itcm_dma_wdata),
+      .itcm_dma_wstrb    (itcm_dma_wstrb),
+      .itcm_dma_rvalid   (itcm_dma_rvalid),
+      .itcm_dma_rdata    (itcm_dma_rdata)
+  );
+
+  // memory image and program model, written by the testbench only
+  bit [31:0] image[bit [31:0]];
+  pkt_kind_e prog_kind[bit [31:0]];
+  bit [31:0] prog_target[bit [31:0]];
+  bit [11:0] prog_tag[bit [31:0]];
+
+  function automatic bit [31:0] enc_addi(int rd, int imm);
+    return (32'(imm & 12'hFFF) << 20) | (32'(rd) << 7) | 32'h13;
+  endfunction
+
+  function automatic bit [31:0] enc_beq_zero(bit [31:0] pc, bit [31:0] target);
+    bit [31:0] off = target - (pc + 12);
+    return {off[12], off[10:5], 5'd0, 5'd0, 3'b000, off[4:1], off[11], 7'h63};
+  endfunction
+
+  function automatic bit [31:0] enc_jal(int rd, bit [31:0] pc, bit [31:0] target);
+    bit [31:0] off = target - (pc + 12);
+    return {off[20], off[10:1], off[11], off[19:12], 5'(rd), 7'h6F};
+  endfunction
+
+  localparam bit [31:0] RetInsn = 32'h0000_8067;
+
+  int next_tag = 1;
+
+  function automatic void put_packet(bit [31:0] pc, pkt_kind_e kind, bit [31:0] target = 0);
+    bit [31:0] slot3;
+    prog_kind[pc] = kind;
+    prog_target[pc] = target;
+    prog_tag[pc] = 12'(next_tag);
+    image[pc] = enc_addi(6, next_tag);
+    image[pc+4] = (next_tag % 3 == 0) ? Nop : enc_addi(2, next_tag);
+    image[pc+8] = Nop;
+    case (kind)
+      PK_BRANCH: slot3 = enc_beq_zero(pc, target);
+      PK_JUMP: slot3 = enc_jal(0, pc, target);
+      PK_CALL: slot3 = enc_jal(1, pc, target);
+      PK_RET: slot3 = RetInsn;
+      default: slot3 = Nop;
+    endcase
+    image[pc+12] = slot3;
+    next_tag = (next_tag % 2000) + 1;
+  endfunction
+
+  function automatic void build_programs();
+    // primary: straight code into a two-packet loop
+    for (int n = 0; n < PrimarySeq; n++) put_packet(PrimaryStart + 32'(16 * n), PK_SEQ);
+    put_packet(LoopHead, PK_SEQ);
+    put_packet(LoopTail, PK_BRANCH, LoopHead);
+    // context 1: three-packet loop
+    put_packet(Ctx1Start, PK_SEQ);
+    put_packet(Ctx1Start + 16, PK_SEQ);
+    put_packet(Ctx1Start + 32, PK_BRANCH, Ctx1Start);
+    // context 2: straight code that jumps out of the i-tcm
+    for (int n = 0; n < 6; n++) put_packet(Ctx2Start + 32'(16 * n), PK_SEQ);
+    put_packet(Ctx2Start + 96, PK_JUMP, Ctx2Outside);
+    // context 3: call and return
+    put_packet(Ctx3Start, PK_SEQ);
+    put_packet(Ctx3Start + 16, PK_CALL, Ctx3Func);
+    put_packet(Ctx3Start + 32, PK_SEQ);
+    put_packet(Ctx3Start + 48, PK_JUMP, Ctx3Start);
+    put_packet(Ctx3Func, PK_SEQ);
+    put_packet(Ctx3Func + 16, PK_RET);
+  endfunction
+
+  // dma driver
+  task automatic dma_access(bit we, bit [31:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                            output bit [31:0] rdata);
+    @(negedge clk);
+    itcm_dma_req = 1'b1;
+    itcm_dma_we = we;
+    itcm_dma_addr = addr[`DKD_ITCM_AW-1:2];
+    itcm_dma_wdata = wdata;
+    itcm_dma_wstrb = strb;
+    #1;
+    while (!itcm_dma_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    itcm_dma_req = 1'b0;
+    rdata = 32'd0;
+    if (!we) begin
+      if (!itcm_dma_rvalid) $fatal(1, "dma read data not valid one cycle after the grant");
+      rdata = itcm_dma_rdata;
+    end
+  endtask
+
+  task automatic load_image();
+    bit [31:0] unused;
+    foreach (image[addr]) dma_access(1, addr, image[addr], 4'hF, unused);
+  endtask
+
+  // per-context execution model
+  bit [31:0] arch_pc[C];
+  bit [31:0] call_stack[C][$];
+  bit running[C];
+  bit secondaries_on;
+  bit dma_on;
+  int pops[C];
+  int mispredicts[C];
+  int faults;
+  bit [32:0] trace[2][RunCycles];
+  int run_index;
+  int run_cycle;
+  bit measuring;
+  bit switching;
+  int switches;
+  bit [C-1:0] boot_req;
+  bit [31:0] boot_pc[C];
+
+  function automatic bit [U-1:0] head_uop(int ctx, int pos);
+    return fe_head_uop[(ctx*S+pos)*U+:U];
+  endfunction
+
+  // checks the head of ctx and decides the resolution of its packet
+  task automatic resolve(int ctx, output bit redirect, output bit [31:0] target, output bit upd,
+                         output bit upd_taken, output bit upd_cond, output bit upd_call,
+                         output bit upd_ret);
+    bit [ 31:0] pc = fe_head_pc[ctx*32+:32];
+    bit [ 31:0] pred = fe_head_pred_pc[ctx*32+:32];
+    bit [U-1:0] last = head_uop(ctx, 3);
+    bit [ 31:0] actual;
+    redirect = 0;
+    upd = 0;
+    upd_taken = 0;
+    upd_cond = 0;
+    upd_call = 0;
+    upd_ret = 0;
+    if (pc != arch_pc[ctx]) $fatal(1, "ctx %0d head pc %08h, expected %08h", ctx, pc, arch_pc[ctx]);
+    if (!fe_head_pred_taken[ctx] && pred != pc + 16)
+      $fatal(1, "ctx %0d not-taken prediction %08h", ctx, pred);
+    if (!prog_kind.exists(pc)) begin
+      // outside the i-tcm: the fault pseudo-op, trap back to the start
+      if (pc < 32'h0001_0000) $fatal(1, "ctx %0d fetched unknown packet %08h", ctx, pc);
+      if (!last[`DKD_UOP_V] || !last[`DKD_UOP_ILL] || last[`DKD_UOP_FU] != `DKD_FU_SYS ||
+          last[`DKD_UOP_OP] != 5'd1 || last[`DKD_UOP_IMM] != pc || head_uop(
+              ctx, 0
+          ) != '0) begin
+        $fatal(1, "ctx %0d bad fault packet at %08h", ctx, pc);
+      end
+      faults++;
+      redirect = 1;
+      target = start_of(ctx);
+      arch_pc[ctx] = target;
+      return;
+    end
+    // data check: position 0 carries the packet tag
+    if (head_uop(
+            ctx, 0
+        ) [`DKD_UOP_IMM] != {20'd0, prog_tag[pc]} || head_uop(
+            ctx, 0
+        ) [`DKD_UOP_RD] != 5'd6) begin
+      $fatal(1, "ctx %0d packet %08h position 0 wrong: imm %h rd %0d v %0d ill %0d, tag %h", ctx,
+             pc, head_uop(ctx, 0) [`DKD_UOP_IMM], head_uop(ctx, 0) [`DKD_UOP_RD], head_uop(ctx, 0
+             ) [`DKD_UOP_V], head_uop(ctx, 3) [`DKD_UOP_ILL], prog_tag[pc]);
+    end
+    if (pc == EmptiedPacket && head_uop(ctx, 1) [`DKD_UOP_V]) begin
+      $fatal(1, "partial dma write did not clear the valid bit");
+    end
+    case (prog_kind[pc])
+      PK_BRANCH: begin
+        actual = prog_target[pc];
+        upd = 1;
+        upd_cond = 1;
+        upd_taken = 1;
+      end
+      PK_JUMP: begin
+        actual = prog_target[pc];
+        upd = 1;
+        upd_taken = 1;
+      end
+      PK_CALL: begin
+        actual = prog_target[pc];
+        call_stack[ctx].push_back(pc + 16);
+        upd = 1;
+        upd_taken = 1;
+        upd_call = 1;
+      end
+      PK_RET: begin
+        if (call_stack[ctx].size() == 0) $fatal(1, "ctx %0d return with empty stack", ctx);
+        actual = call_stack[ctx].pop_back();
+        upd = 1;
+        upd_taken = 1;
+        upd_ret = 1;
+      end
+      default: actual = pc + 16;
+    endcase
+    if (upd && last[`DKD_UOP_FU] != `DKD_FU_BRU)
+      $fatal(1, "ctx %0d packet %08h position 3 not a branch", ctx, pc);
+    if (pred != actual) begin
+      redirect = 1;
+      mispredicts[ctx]++;
+    end
+    target = actual;
+    arch_pc[ctx] = actual;
+  endtask
+
+  function automatic bit [31:0] start_of(int ctx);
+    return (ctx == 0) ? PrimaryStart : (ctx == 1) ? Ctx1Start : (ctx == 2) ? Ctx2Start : Ctx3Start;
+  endfunction
+
+  // pops the head of ctx and drives its branch resolution
+  task automatic issue(int ctx, inout bit bus_busy);
+    bit redirect;
+    bit [31:0] target;
+    bit upd;
+    bit taken;
+    bit cond;
+    bit call;
+    bit ret;
+    bit [31:0] pc = fe_head_pc[ctx*32+:32];
+    resolve(ctx, redirect, target, upd, taken, cond, call, ret);
+    mg_head_pop[ctx] = 1'b1;
+    pops[ctx]++;
+    if (upd) begin
+      bus_busy = 1'b1;
+      bp_upd_valid = 1'b1;
+      bp_upd_ctx = 2'(ctx);
+      bp_upd_pc = pc;
+      bp_upd_taken = taken;
+      bp_upd_target = target;
+      bp_upd_is_cond = cond;
+      bp_upd_is_call = call;
+      bp_upd_is_ret = ret;
+      bp_upd_mispredict = redirect;
+      bp_upd_info = fe_head_pred_info[ctx*PW+:PW];
+    end
+    if (redirect) begin
+      fe_redirect_valid[ctx] = 1'b1;
+      fe_redirect_pc[ctx*32+:32] = target;
+    end
+  endtask
+
+  // merge and branch unit stand-in, inputs driven at the falling edge
+  always @(negedge clk) begin
+    automatic bit bus_busy = 1'b0;
+    mg_head_pop = '0;
+    fe_redirect_valid = '0;
+    bp_upd_valid = 1'b0;
+    bp_upd_mispredict = 1'b0;
+    if (rst_n) begin
+      if (measuring && run_cycle < RunCycles) begin
+        trace[run_index][run_cycle] = {fe_head_valid[0], fe_head_pc[31:0]};
+        run_cycle++;
+      end
+
+      // the primary issues its head every cycle
+      if (primary_valid && running[primary_ctx] && fe_head_valid[primary_ctx]) begin
+        issue(int'(primary_ctx), bus_busy);
+      end
+
+      // the others issue at random, one branch resolution per cycle
+      for (int ctx = 0; ctx < C; ctx++) begin
+        automatic bit is_primary = primary_valid && (ctx == int'(primary_ctx));
+        if (secondaries_on && !is_primary && running[ctx]) begin
+          if (fe_head_valid[ctx] && $urandom_range(0, 2) != 0) begin
+            automatic bit [31:0] pc = fe_head_pc[ctx*32+:32];
+            automatic bit is_branch = prog_kind.exists(pc) && prog_kind[pc] != PK_SEQ;
+            if (!(is_branch && bus_busy)) issue(ctx, bus_busy);
+          end
+          // an occasional interrupt-like restart
+          if (!fe_redirect_valid[ctx] && $urandom_range(0, 199) == 0) begin
+            mg_head_pop[ctx] = 1'b0;
+            fe_redirect_valid[ctx] = 1'b1;
+            fe_redirect_pc[ctx*32+:32] = start_of(ctx);
+            arch_pc[ctx] = start_of(ctx);
+            call_stack[ctx].delete();
+          end
+        end
+        if (secondaries_on && running[ctx] && (switching || ctx != 0)) begin
+          ctx_fetch_en[ctx] = ($urandom_range(0, 9) != 0);
+        end
+      end
+
+      // the primary role moves now and then
+      if (switching && $urandom_range(0, 29) == 0) begin
+        primary_ctx   = 2'($urandom_range(0, C - 1));
+        primary_valid = ($urandom_range(0, 7) != 0);
+        switches++;
+      end
+    end
+
+    // context starts
+    for (int ctx = 0; ctx < C; ctx++) begin
+      if (boot_req[ctx]) begin
+        fe_redirect_valid[ctx] = 1'b1;
+        fe_redirect_pc[ctx*32+:32] = boot_pc[ctx];
+        boot_req[ctx] = 1'b0;
+      end
+    end
+  end
+
+  // dma traffic in the second run
+  bit dma_busy;
+  int dma_count;
+
+  task automatic dma_traffic();
+    bit [31:0] rdata;
+    bit [31:0] addr;
+    bit [31:0] data;
+    bit [ 3:0] strb;
+    bit [31:0] old;
+    dma_busy = 1;
+    while (dma_on) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: begin
+          // read back code
+          automatic bit [31:0] keys[$];
+          foreach (image[a]) if (a < ScratchBase) keys.push_back(a);
+          addr = keys[$urandom_range(0, keys.size()-1)];
+          dma_access(0, addr, 0, 0, rdata);
+          if (rdata != image[addr])
+            $fatal(1, "dma read %08h got %08h want %08h", addr, rdata, image[addr]);
+        end
+        1, 2: begin
+          // partial or full write into scratch, then read it back
+          addr = ScratchBase + 32'($urandom_range(0, 255) * 4);
+          data = $urandom;
+          strb = 4'($urandom_range(1, 15));
+          old  = image.exists(addr) ? image[addr] : 32'd0;
+          if (!image.exists(addr)) begin
+            dma_access(1, addr, 32'd0, 4'hF, rdata);
+            image[addr] = 32'd0;
+          end
+          dma_access(1, addr, data, strb, rdata);
+          for (int b = 0; b < 4; b++) if (strb[b]) old[b*8+:8] = data[b*8+:8];
+          image[addr] = old;
+          dma_access(0, addr, 0, 0, rdata);
+          if (rdata != image[addr])
+            $fatal(1, "dma rmw %08h got %08h want %08h", addr, rdata, image[addr]);
+        end
+        default: repeat ($urandom_range(0, 3)) @(negedge clk);
+      endcase
+      dma_count++;
+    end
+    dma_busy = 0;
+  endtask
+
+  task automatic start_run(int index, bit with_others, bit measure);
+    // reset, then boot the primary and maybe the others
+    rst_n = 1'b0;
+    ctx_fetch_en = '0;
+    primary_valid = 1'b0;
+    secondaries_on = 1'b0;
+    for (int ctx = 0; ctx < C; ctx++) begin
+      running[ctx] = 0;
+      call_stack[ctx].delete();
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    run_index = index;
+    run_cycle = 0;
+    @(negedge clk);
+    primary_ctx = 2'd0;
+    primary_valid = 1'b1;
+    ctx_fetch_en[0] = 1'b1;
+    running[0] = 1;
+    arch_pc[0] = PrimaryStart;
+    measuring = measure;
+    @(posedge clk);
+    boot_req[0] = 1'b1;
+    boot_pc[0]  = PrimaryStart;
+    if (with_others) begin
+      for (int ctx = 1; ctx < C; ctx++) begin
+        running[ctx] = 1;
+        ctx_fetch_en[ctx] = 1'b1;
+        arch_pc[ctx] = start_of(ctx);
+        boot_req[ctx] = 1'b1;
+        boot_pc[ctx] = start_of(ctx);
+      end
+      secondaries_on = 1'b1;
+    end
+    @(negedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    bit [31:0] unused;
+    int first_valid;
+    int streak;
+    int best_streak;
+
+    seed = 32'hF37C_0001;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    mg_head_pop = '0;
+    fe_redirect_valid = '0;
+    fe_redirect_pc = '0;
+    ctx_fetch_en = '0;
+    primary_ctx = 2'd0;
+    primary_valid = 1'b0;
+    bp_upd_valid = 1'b0;
+    bp_upd_ctx = '0;
+    bp_upd_pc = '0;
+    bp_upd_taken = 1'b0;
+    bp_upd_target = '0;
+    bp_upd_is_call = 1'b0;
+    bp_upd_is_ret = 1'b0;
+    bp_upd_is_cond = 1'b0;
+    bp_upd_mispredict = 1'b0;
+    bp_upd_info = '0;
+    itcm_dma_req = 1'b0;
+    itcm_dma_we = 1'b0;
+    itcm_dma_addr = '0;
+    itcm_dma_wdata = '0;
+    itcm_dma_wstrb = '0;
+    measuring = 0;
+    switching = 0;
+    switches = 0;
+    boot_req = '0;
+    secondaries_on = 0;
+    dma_on = 0;
+    dma_busy = 0;
+    dma_count = 0;
+    faults = 0;
+
+    build_programs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    load_image();
+
+    // empty one position through two partial writes
+    image[EmptiedPacket+4] = Nop;
+    dma_access(1, EmptiedPacket + 4, Nop, 4'b0011, unused);
+    dma_access(1, EmptiedPacket + 4, Nop, 4'b1100, unused);
+    dma_access(0, EmptiedPacket + 4, 0, 0, unused);
+    if (unused != Nop) $fatal(1, "partial writes gave %08h", unused);
+
+    // run 0: the primary alone
+    start_run(0, 0, 1);
+    repeat (RunCycles + 2) @(negedge clk);
+    measuring   = 0;
+
+    // straight code arrives one packet per cycle
+    first_valid = -1;
+    for (int t = 0; t < RunCycles; t++) begin
+      if (trace[0][t][32] && first_valid < 0) first_valid = t;
+    end
+    if (first_valid < 0 || first_valid > 6)
+      $fatal(1, "first primary packet late at %0d", first_valid);
+    for (int n = 0; n < PrimarySeq + 1; n++) begin
+      if (!trace[0][first_valid+n][32] || trace[0][first_valid+n][31:0] != PrimaryStart + 32'(16 * n)) begin
+        $fatal(1, "straight code bubble at packet %0d", n);
+      end
+    end
+
+    // the loop reaches one packet per cycle
+    streak = 0;
+    best_streak = 0;
+    for (int t = RunCycles / 2; t < RunCycles; t++) begin
+      if (trace[0][t][32] && trace[0][t-1][32] && trace[0][t][31:0] != trace[0][t-1][31:0]) begin
+        streak++;
+      end else begin
+        streak = 0;
+      end
+      if (streak > best_streak) best_streak = streak;
+    end
+    if (best_streak < RunCycles / 2 - 1)
+      $fatal(1, "loop not at one packet per cycle (run of %0d)", best_streak);
+    $display("primary alone: first packet at cycle %0d, %0d pops, %0d mispredicts", first_valid,
+             pops[0], mispredicts[0]);
+
+    // run 1: the same primary with three secondaries and dma traffic
+    pops = '{default: 0};
+    mispredicts = '{default: 0};
+    start_run(1, 1, 1);
+    dma_on = 1;
+    fork
+      dma_traffic();
+    join_none
+    repeat (RunCycles + 2) @(negedge clk);
+    dma_on = 0;
+    wait (!dma_busy);
+    measuring = 0;
+    repeat (20) @(negedge clk);
+
+    for (int t = 0; t < RunCycles; t++) begin
+      if (trace[0][t][32] != trace[1][t][32] || (trace[0][t][32] && trace[0][t] != trace[1][t])) begin
+        $fatal(1, "primary head differs at cycle %0d: alone %h, shared %h", t, trace[0][t],
+               trace[1][t]);
+      end
+    end
+    for (int ctx = 1; ctx < C; ctx++) begin
+      if (pops[ctx] < 50) $fatal(1, "ctx %0d made little progress (%0d pops)", ctx, pops[ctx]);
+    end
+    if (faults == 0) $fatal(1, "no fetch fault seen");
+    if (dma_count < 100) $fatal(1, "dma starved (%0d accesses)", dma_count);
+
+    // restarts cost a few mispredicts, a working btb and return stack keep the rest low
+    if (mispredicts[1] * 8 > pops[1] || mispredicts[3] * 8 > pops[3])
+      $fatal(1, "secondary predictions poor");
+    $display("dma accesses in the shared run: %0d", dma_count);
+    $display("shared run: pops %0d %0d %0d %0d, mispredicts %0d %0d %0d %0d, faults %0d", pops[0],
+             pops[1], pops[2], pops[3], mispredicts[0], mispredicts[1], mispredicts[2],
+             mispredicts[3], faults);
+
+    // run 2: the primary role moves between the four contexts
+    pops = '{default: 0};
+    mispredicts = '{default: 0};
+    start_run(1, 1, 0);
+    switching = 1;
+    dma_on = 1;
+    fork
+      dma_traffic();
+    join_none
+    repeat (RunCycles) @(negedge clk);
+    dma_on = 0;
+    wait (!dma_busy);
+    switching = 0;
+    repeat (20) @(negedge clk);
+    for (int ctx = 0; ctx < C; ctx++) begin
+      if (pops[ctx] < 50)
+        $fatal(1, "ctx %0d made little progress after switches (%0d pops)", ctx, pops[ctx]);
+    end
+    if (switches < 20) $fatal(1, "too few primary switches (%0d)", switches);
+    $display("switching run: %0d switches, pops %0d %0d %0d %0d", switches, pops[0], pops[1],
+             pops[2], pops[3]);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
