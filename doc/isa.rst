@@ -19,6 +19,9 @@ Position Kind      Operations
 
 The canonical nop ``0x00000013`` (``addi x0, x0, 0``) marks an empty position.
 Any other operation, including one that writes ``x0``, is a valid operation.
+A packet of four canonical nops is passed over by the merge unit in one cycle.
+It issues nothing, is not counted as retired and produces no retire event,
+and execution continues with the next packet.
 
 Every operation of a packet reads its sources as they were before the packet,
 and all writes happen after all reads. The result of a packet is therefore the
@@ -195,7 +198,7 @@ Number Name      Access Content
 0x341  mepc      M RW   bits 3:0 read 0
 0x342  mcause    M RW
 0x343  mtval     M RW
-0x344  mip       M RO   pending bits in the positions of mie
+0x344  mip       M RO   pending bits in the positions of mie, independent of mie and MIE
 0xB00  mcycle    M RW   cycles, low word (0xB80 high word)
 0xB02  minstret  M RW   retired packets of the context, low word (0xB82 high word)
 0xC00  cycle     U RO   shadow of mcycle (0xC80 high word)
@@ -253,7 +256,9 @@ interrupt is set. It is taken at a packet boundary, and ``mepc`` holds the
 oldest packet of the context that has not committed. Entry also sets the
 previous level in ``level`` to the current level and the current level to the
 source priority, and MRET restores the current level from the previous one.
-Local interrupts are taken ahead of the controller's sources.
+Local interrupts are taken ahead of the controller's sources. An external
+interrupt is pending for a context (``mip`` bit 11) when the controller has an
+enabled source routed to it above its threshold and current level.
 
 A context that executes WFI commits the WFI packet and sleeps. It wakes when an
 interrupt for it becomes pending, whether or not interrupts are enabled. If the
