@@ -274,7 +274,10 @@ module dkd_csr (
       assign priv[c*2+:2] = m_mode_reg ? `DKD_PRIV_M : `DKD_PRIV_U;
       assign prio[c*PrioW+:PrioW] = prio_reg;
       assign ctx_level[c*PrioW+:PrioW] = level_reg[PrioW-1:0];
-      assign ctx_irq_en[c] = ie_ext_reg & (status_mie_reg | ~m_mode_reg);
+
+      // the trap unit applies mie and mstatus itself, so the controller presents every request
+      // and mip shows it whatever the enables
+      assign ctx_irq_en[c] = 1'b1;
     end
   endgenerate
 

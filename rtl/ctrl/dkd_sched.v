@@ -92,6 +92,12 @@ module dkd_sched (
               state_next = `DKD_CST_RUN;
             end
           end
+          // a free context has nothing in flight, so debug halts it at once and can start it
+          `DKD_CST_FREE: begin
+            if (dbg_halt_req[c]) begin
+              state_next = `DKD_CST_HALT;
+            end
+          end
           default: ;
         endcase
       end
@@ -103,7 +109,7 @@ module dkd_sched (
             state_reg    <= boot_run ? `DKD_CST_RUN : `DKD_CST_HALT;
             start_reg    <= boot_run;
             start_pc_reg <= boot_addr;
-            pc_set_reg   <= 1'b1;
+            pc_set_reg   <= ~boot_run;
             pc_reg       <= boot_addr;
             tid_reg      <= BootTid;
           end else begin

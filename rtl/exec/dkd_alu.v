@@ -1,7 +1,7 @@
 `include "dkd_defs.vh"
 
 module dkd_alu (
-    input  wire [ `DKD_OP_W-1:0] op,
+    input  wire [`DKD_OP_W-1:0] op,
     input  wire [`DKD_XLEN-1:0] a,
     input  wire [`DKD_XLEN-1:0] b,
     output reg  [`DKD_XLEN-1:0] result

@@ -1,7 +1,7 @@
 `include "dkd_defs.vh"
 
 module dkd_bru (
-    input  wire [ `DKD_OP_W-1:0] op,
+    input  wire [`DKD_OP_W-1:0] op,
     input  wire [`DKD_XLEN-1:0] rs1,
     input  wire [`DKD_XLEN-1:0] rs2,
     input  wire [`DKD_XLEN-1:0] pkt_pc,

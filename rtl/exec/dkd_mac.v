@@ -5,7 +5,7 @@ module dkd_mac (
     input  wire                  rst_n,
     input  wire                  ex1_valid,
     input  wire                  ex1_fu_mul,
-    input  wire [  `DKD_OP_W-1:0] ex1_op,
+    input  wire [ `DKD_OP_W-1:0] ex1_op,
     input  wire [ `DKD_XLEN-1:0] ex1_a,
     input  wire [ `DKD_XLEN-1:0] ex1_b,
     input  wire [           4:0] ex1_shamt,
@@ -47,14 +47,14 @@ module dkd_mac (
   wire signed [PartW-1:0] part_hl = a_hi * b_lo_mul;
   wire signed [PartW-1:0] part_lh = a_lo_mul * b_hi;
 
-  reg                  fu_mul_reg;
-  reg  [`DKD_OP_W-1:0] op_reg;
-  reg  [          4:0] shamt_reg;
-  reg  [     XLen-1:0] a_reg;
-  reg  [    PartW-1:0] part_ll_reg;
-  reg  [    PartW-1:0] part_hh_reg;
-  reg  [    PartW-1:0] part_hl_reg;
-  reg  [    PartW-1:0] part_lh_reg;
+  reg fu_mul_reg;
+  reg [`DKD_OP_W-1:0] op_reg;
+  reg [4:0] shamt_reg;
+  reg [XLen-1:0] a_reg;
+  reg [PartW-1:0] part_ll_reg;
+  reg [PartW-1:0] part_hh_reg;
+  reg [PartW-1:0] part_hl_reg;
+  reg [PartW-1:0] part_lh_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,16 +122,16 @@ module dkd_mac (
       ex2_rd_data = (op_reg == `DKD_MUL_MUL) ? product[XLen-1:0] : product[ProdW-1:XLen];
     end else begin
       case (base_op)
-        `DKD_MAC_DMAC:   ex2_acc_data = acc_sum;
-        `DKD_MAC_DMUL:   ex2_acc_data = acc_sum;
+        `DKD_MAC_DMAC: ex2_acc_data = acc_sum;
+        `DKD_MAC_DMUL: ex2_acc_data = acc_sum;
         `DKD_MAC_ACCCLR: ex2_acc_data = {AccW{1'b0}};
-        `DKD_MAC_ACCW:   ex2_acc_data = {{(AccW - XLen) {a_reg[XLen-1]}}, a_reg};
-        `DKD_MAC_ACCWH:  ex2_acc_data = {a_reg[AccW-XLen-1:0], ex2_acc_in[XLen-1:0]};
-        `DKD_MAC_ACCR:   ex2_rd_data = ex2_acc_in[XLen-1:0];
+        `DKD_MAC_ACCW: ex2_acc_data = {{(AccW - XLen) {a_reg[XLen-1]}}, a_reg};
+        `DKD_MAC_ACCWH: ex2_acc_data = {a_reg[AccW-XLen-1:0], ex2_acc_in[XLen-1:0]};
+        `DKD_MAC_ACCR: ex2_rd_data = ex2_acc_in[XLen-1:0];
         `DKD_MAC_ACCRH:
         ex2_rd_data = {{(2 * XLen - AccW) {ex2_acc_in[AccW-1]}}, ex2_acc_in[AccW-1:XLen]};
         `DKD_MAC_ACCEXT: ex2_rd_data = extract_rd;
-        default:         ex2_rd_data = {XLen{1'b0}};
+        default: ex2_rd_data = {XLen{1'b0}};
       endcase
     end
   end

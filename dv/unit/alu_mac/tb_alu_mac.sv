@@ -9,11 +9,13 @@ module tb_alu_mac;
   localparam longint Max16 = 32767;
   localparam longint Min16 = -32768;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
+  initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  int cycle = 0;
+  int cycle;
+  initial cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) $fatal(1, "watchdog expired");
@@ -30,6 +32,33 @@ module tb_alu_mac;
       .a(alu_a),
       .b(alu_b),
       .result(alu_result)
+  );
+
+  // branch unit
+  logic [4:0] bru_op;
+  logic [31:0] bru_rs1;
+  logic [31:0] bru_rs2;
+  logic [31:0] bru_pc;
+  logic [31:0] bru_imm;
+  logic [31:0] bru_pred_pc;
+  logic bru_taken;
+  logic [31:0] bru_next_pc;
+  logic [31:0] bru_link;
+  logic bru_mispredict;
+  logic bru_misalign;
+
+  dkd_bru u_bru (
+      .op(bru_op),
+      .rs1(bru_rs1),
+      .rs2(bru_rs2),
+      .pkt_pc(bru_pc),
+      .imm(bru_imm),
+      .pred_pc(bru_pred_pc),
+      .taken(bru_taken),
+      .next_pc(bru_next_pc),
+      .link(bru_link),
+      .mispredict(bru_mispredict),
+      .misalign(bru_misalign)
   );
 
   // mac
@@ -74,6 +103,51 @@ module tb_alu_mac;
 
   function automatic longint sx40(input logic [39:0] x);
     return longint'($signed(x));
+  endfunction
+
+  // operand sources
+  localparam logic [31:0] Corners[16] = '{
+      32'h0000_0000,
+      32'h0000_0001,
+      32'hFFFF_FFFF,
+      32'h8000_0000,
+      32'h7FFF_FFFF,
+      32'h8000_0001,
+      32'h0000_7FFF,
+      32'h0000_8000,
+      32'hFFFF_8000,
+      32'hFFFF_7FFF,
+      32'h7FFF_8000,
+      32'h8000_7FFF,
+      32'h8000_8000,
+      32'h7FFF_7FFF,
+      32'hFFFF_0000,
+      32'h0001_0001
+  };
+
+  function automatic logic [31:0] pick_operand();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return Corners[$urandom_range(0, 15)];
+      1: return $urandom_range(0, 40);
+      2: return -$urandom_range(0, 40);
+      3: return $urandom() >> $urandom_range(0, 31);
+      4: return $signed($urandom()) >>> $urandom_range(0, 31);
+      default: return $urandom();
+    endcase
+  endfunction
+
+  function automatic logic [39:0] pick_acc();
+    case ($urandom_range(
+        0, 4
+    ))
+      0: return 40'h7F_FFFF_FFFF - 40'($urandom_range(0, 3));
+      1: return 40'h80_0000_0000 + 40'($urandom_range(0, 3));
+      2: return 40'($signed(pick_operand()));
+      3: return 40'(-$urandom_range(0, 3));
+      default: return {8'($urandom()), 32'($urandom())};
+    endcase
   endfunction
 
   function automatic logic [31:0] alu_model(input logic [4:0] op, input logic [31:0] a,
@@ -126,6 +200,71 @@ module tb_alu_mac;
       default: return 32'd0;
     endcase
   endfunction
+
+  task automatic check_bru(input logic [4:0] op, input logic [31:0] rs1, input logic [31:0] rs2,
+                           input logic [31:0] pc, input logic [31:0] imm, input logic [31:0] pred);
+    logic taken;
+    logic [31:0] target;
+    logic [31:0] next_pc;
+    bru_op = op;
+    bru_rs1 = rs1;
+    bru_rs2 = rs2;
+    bru_pc = pc;
+    bru_imm = imm;
+    bru_pred_pc = pred;
+    #1;
+    case (op)
+      `DKD_BRU_BEQ: taken = rs1 == rs2;
+      `DKD_BRU_BNE: taken = rs1 != rs2;
+      `DKD_BRU_BLT: taken = sx32(rs1) < sx32(rs2);
+      `DKD_BRU_BGE: taken = sx32(rs1) >= sx32(rs2);
+      `DKD_BRU_BLTU: taken = rs1 < rs2;
+      `DKD_BRU_BGEU: taken = rs1 >= rs2;
+      default: taken = 1'b1;
+    endcase
+    target  = (op == `DKD_BRU_JALR) ? (rs1 + imm) & ~32'd1 : pc + 32'd12 + imm;
+    next_pc = taken ? target : pc + 32'd16;
+    if (bru_taken !== taken || bru_next_pc !== next_pc || bru_link !== pc + 32'd16 ||
+        bru_mispredict !== (next_pc != pred) || bru_misalign !== (taken && target[3:0] != 0)) begin
+      $fatal(1, "bru op %0d rs1 %h rs2 %h pc %h imm %h pred %h: %b %h %h %b %b", op, rs1, rs2, pc,
+             imm, pred, bru_taken, bru_next_pc, bru_link, bru_mispredict, bru_misalign);
+    end
+  endtask
+
+  task automatic bru_test();
+    logic [4:0] ops[8];
+    ops[0] = `DKD_BRU_BEQ;
+    ops[1] = `DKD_BRU_BNE;
+    ops[2] = `DKD_BRU_BLT;
+    ops[3] = `DKD_BRU_BGE;
+    ops[4] = `DKD_BRU_BLTU;
+    ops[5] = `DKD_BRU_BGEU;
+    ops[6] = `DKD_BRU_JAL;
+    ops[7] = `DKD_BRU_JALR;
+    foreach (ops[k]) begin
+      foreach (Corners[i]) begin
+        foreach (Corners[j]) begin
+          check_bru(ops[k], Corners[i], Corners[j], {$urandom()} & ~32'hF, 32'd4, 32'h0);
+        end
+      end
+    end
+    repeat (RandomOps) begin
+      logic [31:0] pc;
+      logic [31:0] imm;
+      logic [31:0] pred;
+      pc  = $urandom() & ~32'hF;
+      imm = 32'($signed($urandom()) >>> $urandom_range(0, 31));
+      if ($urandom_range(0, 1) == 0) imm = (imm & ~32'hF) | 32'd4;
+      case ($urandom_range(
+          0, 2
+      ))
+        0: pred = pc + 32'd16;
+        1: pred = pc + 32'd12 + imm;
+        default: pred = $urandom();
+      endcase
+      check_bru(ops[$urandom_range(0, 7)], pick_operand(), pick_operand(), pc, imm, pred);
+    end
+  endtask
 
   typedef struct {
     logic rd_valid;
@@ -207,51 +346,6 @@ module tb_alu_mac;
     return r;
   endfunction
 
-  // operand sources
-  localparam logic [31:0] Corners[16] = '{
-      32'h0000_0000,
-      32'h0000_0001,
-      32'hFFFF_FFFF,
-      32'h8000_0000,
-      32'h7FFF_FFFF,
-      32'h8000_0001,
-      32'h0000_7FFF,
-      32'h0000_8000,
-      32'hFFFF_8000,
-      32'hFFFF_7FFF,
-      32'h7FFF_8000,
-      32'h8000_7FFF,
-      32'h8000_8000,
-      32'h7FFF_7FFF,
-      32'hFFFF_0000,
-      32'h0001_0001
-  };
-
-  function automatic logic [31:0] pick_operand();
-    case ($urandom_range(
-        0, 5
-    ))
-      0: return Corners[$urandom_range(0, 15)];
-      1: return $urandom_range(0, 40);
-      2: return -$urandom_range(0, 40);
-      3: return $urandom() >> $urandom_range(0, 31);
-      4: return $signed($urandom()) >>> $urandom_range(0, 31);
-      default: return $urandom();
-    endcase
-  endfunction
-
-  function automatic logic [39:0] pick_acc();
-    case ($urandom_range(
-        0, 4
-    ))
-      0: return 40'h7F_FFFF_FFFF - 40'($urandom_range(0, 3));
-      1: return 40'h80_0000_0000 + 40'($urandom_range(0, 3));
-      2: return 40'($signed(pick_operand()));
-      3: return 40'(-$urandom_range(0, 3));
-      default: return {8'($urandom()), 32'($urandom())};
-    endcase
-  endfunction
-
   int alu_checks = 0;
   int alu_hits[19];
   int mac_checks = 0;
@@ -314,7 +408,6 @@ module tb_alu_mac;
   logic [39:0] model_acc;
   mac_result_t pending_result;
   logic pending_valid;
-  logic pending_feed;
   logic [39:0] pending_acc_in;
   logic pending_fu_mul;
   logic [4:0] pending_op;
@@ -392,9 +485,9 @@ module tb_alu_mac;
           base = targets[t] <<< s;
           if (base < -(64'sd1 <<< 39) || base >= (64'sd1 <<< 39)) continue;
           for (int delta = -1; delta <= 1; delta++) begin
-            longint point;
-            point = (s == 0) ? base + delta : base - (64'sd1 <<< (s - 1)) + delta;
-            mac_issue(1'b1, 1'b0, {1'b0, 1'(half), 3'd7}, '0, '0, 5'(s), 1'b0, 40'(point));
+            logic [39:0] point;
+            point = 40'((s == 0) ? base + longint'(delta) : base - (64'sd1 <<< (s - 1)) + longint'(delta));
+            mac_issue(1'b1, 1'b0, {1'b0, 1'(half), 3'd7}, '0, '0, 5'(s), 1'b0, point);
           end
         end
       end
@@ -443,12 +536,19 @@ module tb_alu_mac;
     ex1_b = '0;
     ex1_shamt = '0;
     ex2_acc_in = '0;
+    bru_op = '0;
+    bru_rs1 = '0;
+    bru_rs2 = '0;
+    bru_pc = '0;
+    bru_imm = '0;
+    bru_pred_pc = '0;
     alu_op = '0;
     alu_a = '0;
     alu_b = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     alu_test();
+    bru_test();
     mac_test();
     $display("alu checks %0d, mac checks %0d", alu_checks, mac_checks);
     $display("TEST PASSED");

@@ -10,8 +10,9 @@ module tb_div;
   localparam int Watchdog = 400000;
   localparam int RandomCycles = 60000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
+  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   logic                 start_valid;
@@ -124,6 +125,8 @@ module tb_div;
     if (cycle > Watchdog) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
+  // the model updates in place, in the order the design resolves same-cycle events
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < NCtx; c++) begin
@@ -190,6 +193,8 @@ module tb_div;
     end
   end
 
+  /* verilator lint_on BLKSEQ */
+
   // driving, one small delay after the edge so the model above has settled
   logic [SeqW-1:0] next_seq[NCtx];
 
@@ -216,10 +221,10 @@ module tb_div;
     idle_inputs();
   endtask
 
-  task automatic drive_start(input int c, input logic [4:0] op, input logic [31:0] a,
+  task automatic drive_start(input logic [1:0] c, input logic [4:0] op, input logic [31:0] a,
                              input logic [31:0] b, input logic primary);
     start_valid = 1'b1;
-    start_ctx = 2'(c);
+    start_ctx = c;
     start_seq = next_seq[c];
     start_op = op;
     start_a = a;
@@ -265,7 +270,7 @@ module tb_div;
     int began;
     c = $urandom_range(0, NCtx - 1);
     step();
-    drive_start(c, op, a, b, 1'($urandom_range(0, 1)));
+    drive_start(2'(c), op, a, b, 1'($urandom_range(0, 1)));
     began = cycle;
     step();
     drive_commit(c, next_seq[c] - 1'b1);
@@ -457,18 +462,15 @@ module tb_div;
         end
       end
 
-      // a new divide on a context that will be free next cycle
+      // a new divide on a free context
       if ($urandom_range(0, 5) == 0) begin
         int c;
         c = $urandom_range(0, NCtx - 1);
-        if (!pending[c] || res_ack[c]) begin
-          if (pending[c]) begin
-            // an ack frees the context only at the next edge
-          end else begin
-            drive_start(c, 5'($urandom_range(0, 3)), pick_operand(), pick_operand(), c == primary);
-            late[c] = $urandom_range(0, 9) == 0;
-            commit_at[c] = cycle + (late[c] ? $urandom_range(20, 60) : $urandom_range(1, 4));
-          end
+        if (!pending[c]) begin
+          drive_start(2'(c), 5'($urandom_range(0, 3)), pick_operand(), pick_operand(),
+                      c == primary);
+          late[c] = $urandom_range(0, 9) == 0;
+          commit_at[c] = cycle + (late[c] ? $urandom_range(20, 60) : $urandom_range(1, 4));
         end
       end
       step();
