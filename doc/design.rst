@@ -94,12 +94,22 @@ issue only when the register operands of all its operations are ready. In its
 first issue cycle all of its source registers are read into its context's
 capture registers, and operations that issue later take the captured values,
 so no operation sees a write of its own packet. A context with a partly
-issued packet keeps its claim until the last operation issues.
+issued packet keeps its claim until the last operation issues. A secondary's
+slot-3 operation issues only in the cycle that completes its packet, because a
+mispredict or a load that waits at WB redirects the context and empties its
+packet buffer. A flush of a context therefore drops its partly issued packet,
+and the packet is fetched again.
 
 Each slot is arbitrated by effective priority, which is the thread's 4-bit base
 priority plus the number of cycles in which its ready operation lost that slot
 while the slot was free to secondaries. Equal effective priorities are served
-round-robin. The count clears when the operation issues.
+round-robin. The count saturates at 31 and clears when the operation issues or
+stops requesting. With N requesters on an arbiter and steady base priorities,
+an operation loses at most 15 + (N - 1) free cycles in a row, because after 15
+losses its effective priority is the highest possible and each competitor can
+win at most once more. That is 18 cycles on slots 2 and 3 (four contexts) and
+22 on the ALU pair (four contexts with two positions each), within the
+required 32.
 
 The scoreboard of each context holds the destinations of loads and MAC-unit
 results in RD, of divides until their result is written, and of a load that

@@ -1,3 +1,6 @@
+# single: four requesters and one grant, the slot 2 and slot 3 arbiters of the
+# four-context merge. dual: four requesters and two grants, the alu arbiter of the
+# two-context merge. The reach tasks show that the bound of 18 is attained.
 [tasks]
 single
 dual
@@ -25,8 +28,8 @@ single: read -formal dkd_arb.v dkd_arb_prove.sv
 dual: read -formal dkd_arb.v dkd_arb_prove.sv
 single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
 reach_single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
-dual: chparam -set NREQ 8 -set NGNT 2 dkd_arb_prove
-reach_dual: chparam -set NREQ 8 -set NGNT 2 dkd_arb_prove
+dual: chparam -set NREQ 4 -set NGNT 2 dkd_arb_prove
+reach_dual: chparam -set NREQ 4 -set NGNT 2 dkd_arb_prove
 prep -top dkd_arb_prove
 
 [files]

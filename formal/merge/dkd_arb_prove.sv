@@ -1,8 +1,8 @@
 module dkd_arb_prove #(
-    parameter integer NREQ = 4,
-    parameter integer NGNT = 1,
+    parameter integer NREQ   = 4,
+    parameter integer NGNT   = 1,
     parameter integer PRIO_W = 4,
-    parameter integer AGE_W = 5
+    parameter integer AGE_W  = 5
 ) (
     input wire            clk,
     input wire            rst_n,
@@ -15,9 +15,9 @@ module dkd_arb_prove #(
   localparam [WaitW-1:0] WaitMax = {WaitW{1'b1}};
 
   // base priorities are static while they are compared
-  (* anyconst *) reg [NREQ*PRIO_W-1:0] prio;
+  (* anyconst *)reg  [NREQ*PRIO_W-1:0] prio;
 
-  wire [NGNT*NREQ-1:0] gnt;
+  wire [  NGNT*NREQ-1:0] gnt;
 
   dkd_arb #(
       .NREQ  (NREQ),
@@ -38,8 +38,8 @@ module dkd_arb_prove #(
   always @(*) if (init_reg) assume (!rst_n);
 
   // free cycles a requester has lost since it last issued or stopped asking
-  reg [WaitW-1:0] wait_reg[0:NREQ-1];
-  wire [NREQ-1:0] won;
+  reg  [WaitW-1:0] wait_reg[0:NREQ-1];
+  wire [ NREQ-1:0] won;
 
   genvar i;
   generate

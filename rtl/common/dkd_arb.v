@@ -1,8 +1,8 @@
 module dkd_arb #(
-    parameter integer NREQ = 4,
-    parameter integer NGNT = 1,
+    parameter integer NREQ   = 4,
+    parameter integer NGNT   = 1,
     parameter integer PRIO_W = 4,
-    parameter integer AGE_W = 5
+    parameter integer AGE_W  = 5
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -19,18 +19,18 @@ module dkd_arb #(
   localparam [31:0] NreqInt = NREQ;
   localparam [IdxW:0] NreqWord = NreqInt[IdxW:0];
 
-  reg  [  AGE_W-1:0] age_reg      [0:NREQ-1];
-  reg  [   IdxW-1:0] rr_reg;
+  reg  [AGE_W-1:0] age_reg          [0:NREQ-1];
+  reg  [ IdxW-1:0] rr_reg;
 
-  wire [   KeyW-1:0] key          [0:NREQ-1];
-  wire [   NREQ-1:0] beaten_by    [0:NREQ-1];
-  wire [   NREQ-1:0] rank0;
+  wire [ KeyW-1:0] key              [0:NREQ-1];
+  wire [ NREQ-1:0] beaten_by        [0:NREQ-1];
+  wire [ NREQ-1:0] rank0;
   /* verilator lint_off UNUSEDSIGNAL */
   // second rank is read by the two-grant form only
-  wire [   NREQ-1:0] rank1;
+  wire [ NREQ-1:0] rank1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   NREQ-1:0] won;
-  wire               any_free = |free;
+  wire [ NREQ-1:0] won;
+  wire             any_free = |free;
 
   // ordering key, ties go to the requester closest after the pointer
   genvar i;
@@ -72,9 +72,9 @@ module dkd_arb #(
   endgenerate
 
   // round-robin pointer moves past the top winner
-  reg  [IdxW-1:0] top_index;
-  wire            top_valid = |(rank0 & won);
-  integer k;
+  reg     [IdxW-1:0] top_index;
+  wire               top_valid = |(rank0 & won);
+  integer            k;
 
   always @* begin
     top_index = {IdxW{1'b0}};
@@ -93,7 +93,10 @@ module dkd_arb #(
     end
   end
 
-  // aging, cleared by a grant or a dropped request
+  // aging, cleared by a grant or a dropped request. With steady base priorities a
+  // requester loses at most 2**PRIO_W - 1 + NREQ - 1 free cycles in a row, because
+  // past 2**PRIO_W - 1 losses every other requester can beat it only once more, so
+  // AGE_W must hold that count without saturating.
   integer n;
   always @(posedge clk) begin
     for (n = 0; n < NREQ; n = n + 1) begin

@@ -7,19 +7,19 @@ module dkd_merge #(
     input wire rst_n,
 
     // head packets from fetch
-    input  wire [                NCTX-1:0] fe_head_valid,
-    input  wire [        NCTX*`DKD_XLEN-1:0] fe_head_pc,
-    input  wire [   NCTX*4*`DKD_UOP_W-1:0] fe_head_uop,
-    input  wire [                NCTX-1:0] fe_head_pred_taken,
-    input  wire [        NCTX*`DKD_XLEN-1:0] fe_head_pred_pc,
-    input  wire [     NCTX*`DKD_PRED_W-1:0] fe_head_pred_info,
-    input  wire [                NCTX-1:0] fe_redirect_valid,
-    output wire [                NCTX-1:0] mg_head_pop,
+    input  wire [             NCTX-1:0] fe_head_valid,
+    input  wire [   NCTX*`DKD_XLEN-1:0] fe_head_pc,
+    input  wire [NCTX*4*`DKD_UOP_W-1:0] fe_head_uop,
+    input  wire [             NCTX-1:0] fe_head_pred_taken,
+    input  wire [   NCTX*`DKD_XLEN-1:0] fe_head_pred_pc,
+    input  wire [ NCTX*`DKD_PRED_W-1:0] fe_head_pred_info,
+    input  wire [             NCTX-1:0] fe_redirect_valid,
+    output wire [             NCTX-1:0] mg_head_pop,
 
     // roles
-    input wire [     `DKD_CTX_W-1:0] primary_ctx,
-    input wire                       primary_valid,
-    input wire [           NCTX-1:0] ctx_issue_en,
+    input wire [      `DKD_CTX_W-1:0] primary_ctx,
+    input wire                        primary_valid,
+    input wire [            NCTX-1:0] ctx_issue_en,
     input wire [NCTX*`DKD_PRIO_W-1:0] prio,
 
     // flush
@@ -35,17 +35,17 @@ module dkd_merge #(
     input wire [          NCTX-1:0] irq_hold,
 
     // issue bundle
-    output wire [   `DKD_NSLOT-1:0] is_valid,
-    output wire [`DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx,
-    output wire [         `DKD_NSLOT*2-1:0] is_pos,
-    output wire [`DKD_NSLOT*`DKD_UOP_W-1:0] is_uop,
-    output wire [`DKD_NSLOT*`DKD_XLEN-1:0] is_pc,
-    output wire [`DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq,
-    output wire [   `DKD_NSLOT-1:0] is_first,
-    output wire [   `DKD_NSLOT-1:0] is_last,
-    output wire [         `DKD_NSLOT*3-1:0] is_npos,
-    output wire [   `DKD_NSLOT-1:0] is_pred_taken,
-    output wire [`DKD_NSLOT*`DKD_XLEN-1:0] is_pred_pc,
+    output wire [            `DKD_NSLOT-1:0] is_valid,
+    output wire [ `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx,
+    output wire [          `DKD_NSLOT*2-1:0] is_pos,
+    output wire [ `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop,
+    output wire [  `DKD_NSLOT*`DKD_XLEN-1:0] is_pc,
+    output wire [ `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq,
+    output wire [            `DKD_NSLOT-1:0] is_first,
+    output wire [            `DKD_NSLOT-1:0] is_last,
+    output wire [          `DKD_NSLOT*3-1:0] is_npos,
+    output wire [            `DKD_NSLOT-1:0] is_pred_taken,
+    output wire [  `DKD_NSLOT*`DKD_XLEN-1:0] is_pred_pc,
     output wire [`DKD_NSLOT*`DKD_PRED_W-1:0] is_pred_info,
 
     // counter events
@@ -64,41 +64,41 @@ module dkd_merge #(
   localparam integer AgeW = 5;
 
   // per-context packet state
-  reg  [    NCTX-1:0] started_reg;
-  reg  [         3:0] issued_reg      [0:NCTX-1];
-  reg  [    SeqW-1:0] seq_reg         [0:NCTX-1];
-  reg  [    SeqW-1:0] pkt_seq_reg     [0:NCTX-1];
-  reg  [    NCTX-1:0] serial_wait_reg;
+  reg  [NCTX-1:0] started_reg;
+  reg  [     3:0] issued_reg      [0:NCTX-1];
+  reg  [SeqW-1:0] seq_reg         [0:NCTX-1];
+  reg  [SeqW-1:0] pkt_seq_reg     [0:NCTX-1];
+  reg  [NCTX-1:0] serial_wait_reg;
 
-  wire [    NCTX-1:0] kill;
-  wire [    NCTX-1:0] head_ok;
-  wire [    NCTX-1:0] go;
-  wire [    NCTX-1:0] sec_go;
-  wire [    NCTX-1:0] prim_onehot;
-  wire [    NCTX-1:0] done_now;
-  wire [    NCTX-1:0] has_serial;
-  wire [    NCTX-1:0] issued_prev;
-  wire [         3:0] pend            [0:NCTX-1];
-  wire [         3:0] op_valid        [0:NCTX-1];
-  wire [         3:0] issued_now      [0:NCTX-1];
-  wire [         2:0] npos            [0:NCTX-1];
-  wire [    SeqW-1:0] head_seq        [0:NCTX-1];
+  wire [NCTX-1:0] kill;
+  wire [NCTX-1:0] head_ok;
+  wire [NCTX-1:0] go;
+  wire [NCTX-1:0] sec_go;
+  wire [NCTX-1:0] prim_onehot;
+  wire [NCTX-1:0] done_now;
+  wire [NCTX-1:0] has_serial;
+  wire [NCTX-1:0] issued_prev;
+  wire [     3:0] pend            [0:NCTX-1];
+  wire [     3:0] op_valid        [0:NCTX-1];
+  wire [     3:0] issued_now      [0:NCTX-1];
+  wire [     2:0] npos            [0:NCTX-1];
+  wire [SeqW-1:0] head_seq        [0:NCTX-1];
 
   // slot selects, one bit per context and position
-  wire [    NSrc-1:0] sel             [   0:S-1];
+  wire [NSrc-1:0] sel             [   0:S-1];
 
   genvar c;
   genvar k;
   generate
     for (c = 0; c < NCTX; c = c + 1) begin : g_ctx
-      wire [4*U-1:0] uop = fe_head_uop[c*4*U+:4*U];
-      wire [    3:0] op_serial;
-      wire           ops_ready;
-      wire           has_store;
-      wire           has_div;
-      wire [    1:0] store_recent;
-      wire           div_recent;
-      wire [    2:0] free_cnt = sb_free_cnt[c*3+:3];
+      wire [ 4*U-1:0] uop = fe_head_uop[c*4*U+:4*U];
+      wire [     3:0] op_serial;
+      wire            ops_ready;
+      wire            has_store;
+      wire            has_div;
+      wire [     1:0] store_recent;
+      wire            div_recent;
+      wire [     2:0] free_cnt = sb_free_cnt[c*3+:3];
       wire [CtxW-1:0] index = c;
 
       for (k = 0; k < 4; k = k + 1) begin : g_pos
@@ -198,18 +198,18 @@ module dkd_merge #(
     end
   end
 
-  wire       prim_go = |(prim_onehot & go);
-  wire [3:0] prim_take = prim_go ? prim_pend : 4'b0000;
-  wire [3:0] slot_free = ~prim_take;
+  wire                    prim_go = |(prim_onehot & go);
+  wire [             3:0] prim_take = prim_go ? prim_pend : 4'b0000;
+  wire [             3:0] slot_free = ~prim_take;
 
   // secondary requests
-  wire [2*NCTX-1:0] alu_req;
+  wire [      2*NCTX-1:0] alu_req;
   wire [2*NCTX*PrioW-1:0] alu_prio;
-  wire [4*NCTX-1:0] alu_gnt;
-  wire [NCTX-1:0] mac_req;
-  wire [NCTX-1:0] mac_gnt;
-  wire [NCTX-1:0] ls_req;
-  wire [NCTX-1:0] ls_gnt;
+  wire [      4*NCTX-1:0] alu_gnt;
+  wire [        NCTX-1:0] mac_req;
+  wire [        NCTX-1:0] mac_gnt;
+  wire [        NCTX-1:0] ls_req;
+  wire [        NCTX-1:0] ls_gnt;
 
   generate
     for (c = 0; c < NCTX; c = c + 1) begin : g_req
@@ -283,22 +283,22 @@ module dkd_merge #(
   endgenerate
 
   // issue bundle
-  reg [     S-1:0] slot_valid;
-  reg [  S*CtxW-1:0] slot_ctx;
-  reg [     S*2-1:0] slot_pos;
-  reg [     S*U-1:0] slot_uop;
-  reg [    S*XW-1:0] slot_pc;
-  reg [  S*SeqW-1:0] slot_seq;
-  reg [     S-1:0] slot_first;
-  reg [     S-1:0] slot_last;
-  reg [     S*3-1:0] slot_npos;
-  reg [     S-1:0] slot_pred_taken;
-  reg [    S*XW-1:0] slot_pred_pc;
-  reg [ S*PredW-1:0] slot_pred_info;
-  reg [      NCTX-1:0] ctx_hit;
-  integer slot;
-  integer ctx;
-  integer pos;
+  reg     [      S-1:0] slot_valid;
+  reg     [ S*CtxW-1:0] slot_ctx;
+  reg     [    S*2-1:0] slot_pos;
+  reg     [    S*U-1:0] slot_uop;
+  reg     [   S*XW-1:0] slot_pc;
+  reg     [ S*SeqW-1:0] slot_seq;
+  reg     [      S-1:0] slot_first;
+  reg     [      S-1:0] slot_last;
+  reg     [    S*3-1:0] slot_npos;
+  reg     [      S-1:0] slot_pred_taken;
+  reg     [   S*XW-1:0] slot_pred_pc;
+  reg     [S*PredW-1:0] slot_pred_info;
+  reg     [   NCTX-1:0] ctx_hit;
+  integer               slot;
+  integer               ctx;
+  integer               pos;
 
   always @* begin
     slot_valid      = {S{1'b0}};
@@ -319,20 +319,20 @@ module dkd_merge #(
         ctx_hit[ctx] = |sel[slot][ctx*4+:4];
         for (pos = 0; pos < 4; pos = pos + 1) begin
           if (sel[slot][ctx*4+pos]) begin
-            slot_pos[slot*2+:2]  = slot_pos[slot*2+:2] | pos[1:0];
+            slot_pos[slot*2+:2] = slot_pos[slot*2+:2] | pos[1:0];
             slot_uop[slot*U+:U] = slot_uop[slot*U+:U] | fe_head_uop[(ctx*4+pos)*U+:U];
           end
         end
         if (ctx_hit[ctx]) begin
-          slot_valid[slot]                = 1'b1;
-          slot_ctx[slot*CtxW+:CtxW]       = slot_ctx[slot*CtxW+:CtxW] | ctx[CtxW-1:0];
-          slot_pc[slot*XW+:XW]            = slot_pc[slot*XW+:XW] | fe_head_pc[ctx*XW+:XW];
-          slot_seq[slot*SeqW+:SeqW]       = slot_seq[slot*SeqW+:SeqW] | head_seq[ctx];
-          slot_first[slot]                = slot_first[slot] | ~started_reg[ctx];
-          slot_last[slot]                 = slot_last[slot] | done_now[ctx];
-          slot_npos[slot*3+:3]            = slot_npos[slot*3+:3] | npos[ctx];
-          slot_pred_taken[slot]           = slot_pred_taken[slot] | fe_head_pred_taken[ctx];
-          slot_pred_pc[slot*XW+:XW]       = slot_pred_pc[slot*XW+:XW] | fe_head_pred_pc[ctx*XW+:XW];
+          slot_valid[slot] = 1'b1;
+          slot_ctx[slot*CtxW+:CtxW] = slot_ctx[slot*CtxW+:CtxW] | ctx[CtxW-1:0];
+          slot_pc[slot*XW+:XW] = slot_pc[slot*XW+:XW] | fe_head_pc[ctx*XW+:XW];
+          slot_seq[slot*SeqW+:SeqW] = slot_seq[slot*SeqW+:SeqW] | head_seq[ctx];
+          slot_first[slot] = slot_first[slot] | ~started_reg[ctx];
+          slot_last[slot] = slot_last[slot] | done_now[ctx];
+          slot_npos[slot*3+:3] = slot_npos[slot*3+:3] | npos[ctx];
+          slot_pred_taken[slot] = slot_pred_taken[slot] | fe_head_pred_taken[ctx];
+          slot_pred_pc[slot*XW+:XW] = slot_pred_pc[slot*XW+:XW] | fe_head_pred_pc[ctx*XW+:XW];
           slot_pred_info[slot*PredW+:PredW] = slot_pred_info[slot*PredW+:PredW]
                                             | fe_head_pred_info[ctx*PredW+:PredW];
         end

@@ -1,37 +1,38 @@
 `include "dkd_defs.vh"
 
 module dkd_scoreboard (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [4*`DKD_UOP_W-1:0]   head_uop,
-    input  wire [               3:0] issue_pos,
-    input  wire [  `DKD_SEQ_W-1:0]   issue_seq,
-    input  wire                      kill_all,
-    input  wire                      kill_young,
-    input  wire [  `DKD_SEQ_W-1:0]   kill_seq,
-    input  wire [`DKD_XLEN-1:0]      wb_busy,
-    output wire                      ops_ready,
-    output wire                      has_store,
-    output wire                      has_div,
-    output wire                      issued_prev,
-    output wire [               1:0] store_recent,
-    output wire                      div_recent
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [4*`DKD_UOP_W-1:0] head_uop,
+    input  wire [             3:0] issue_pos,
+    input  wire [  `DKD_SEQ_W-1:0] issue_seq,
+    input  wire                    kill_all,
+    input  wire                    kill_young,
+    input  wire [  `DKD_SEQ_W-1:0] kill_seq,
+    input  wire [   `DKD_XLEN-1:0] wb_busy,
+    output wire                    ops_ready,
+    output wire                    has_store,
+    output wire                    has_div,
+    output wire                    issued_prev,
+    output wire [             1:0] store_recent,
+    output wire                    div_recent
 );
 
   localparam integer U = `DKD_UOP_W;
   localparam integer NReg = `DKD_XLEN;
   localparam [`DKD_SEQ_W-1:0] YoungSpan = 4'd8;
 
-  // ops of this context issued one and two cycles ago
-  reg                  rd_valid_reg;
+  // ops of this context issued one and two cycles ago. A divide destination is held
+  // here for two cycles, after which wb_busy must carry it until the result is written.
+  reg rd_valid_reg;
   reg [`DKD_SEQ_W-1:0] rd_seq_reg;
-  reg [      NReg-1:0] rd_late_reg;
-  reg [      NReg-1:0] rd_div_dst_reg;
-  reg                  rd_store_reg;
-  reg                  rd_div_reg;
-  reg [      NReg-1:0] ex1_div_dst_reg;
-  reg                  ex1_store_reg;
-  reg                  ex1_div_reg;
+  reg [NReg-1:0] rd_late_reg;
+  reg [NReg-1:0] rd_div_dst_reg;
+  reg rd_store_reg;
+  reg rd_div_reg;
+  reg [NReg-1:0] ex1_div_dst_reg;
+  reg ex1_store_reg;
+  reg ex1_div_reg;
 
   // decode of the head positions
   wire [3:0] op_valid;
@@ -48,18 +49,20 @@ module dkd_scoreboard (
     for (k = 0; k < 4; k = k + 1) begin : g_pos
       // immediate, acc and serial fields do not matter here
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [        U-1:0] uop = head_uop[k*U+:U];
+      wire [U-1:0] uop = head_uop[k*U+:U];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [`DKD_FU_W-1:0] fu = uop[`DKD_UOP_FU];
       wire [`DKD_OP_W-1:0] op = uop[`DKD_UOP_OP];
-      wire [          4:0] rd = uop[`DKD_UOP_RD];
-      wire [          4:0] rs1 = uop[`DKD_UOP_RS1];
-      wire [          4:0] rs2 = uop[`DKD_UOP_RS2];
-      wire                 rd_we = uop[`DKD_UOP_RD_WE];
-      wire is_load = (fu == `DKD_FU_LSU) && (op == `DKD_LSU_LB || op == `DKD_LSU_LH
-          || op == `DKD_LSU_LW || op == `DKD_LSU_LBU || op == `DKD_LSU_LHU || op == `DKD_LSU_LR);
-      wire is_acc_read = (fu == `DKD_FU_MAC) && (op == `DKD_MAC_ACCR || op == `DKD_MAC_ACCRH
-          || op == `DKD_MAC_ACCEXT);
+      wire [4:0] rd = uop[`DKD_UOP_RD];
+      wire [4:0] rs1 = uop[`DKD_UOP_RS1];
+      wire [4:0] rs2 = uop[`DKD_UOP_RS2];
+      wire rd_we = uop[`DKD_UOP_RD_WE];
+      wire is_load = (fu == `DKD_FU_LSU) && (op == `DKD_LSU_LB || op ==
+      `DKD_LSU_LH
+      || op == `DKD_LSU_LW || op == `DKD_LSU_LBU || op == `DKD_LSU_LHU || op == `DKD_LSU_LR);
+      wire is_acc_read = (fu == `DKD_FU_MAC) && (op == `DKD_MAC_ACCR || op ==
+      `DKD_MAC_ACCRH
+      || op == `DKD_MAC_ACCEXT);
       wire [NReg-1:0] rd_onehot = {{(NReg - 1) {1'b0}}, 1'b1} << rd;
 
       assign op_valid[k] = uop[`DKD_UOP_V];

@@ -12,6 +12,10 @@ module tb_merge;
   localparam int SlotBound = 18;
   localparam int WatchdogCycles = 4000;
   localparam int RegRange = 8;
+  localparam logic [3:0] FuMul = `DKD_FU_MUL;
+  localparam logic [3:0] FuDiv = `DKD_FU_DIV;
+  localparam logic [3:0] FuMac = `DKD_FU_MAC;
+  localparam logic [3:0] FuLsu = `DKD_FU_LSU;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -97,7 +101,7 @@ module tb_merge;
   end
 
   // random streams, one per instance and context plus one shared
-  logic [63:0] rng     [NI][C];
+  logic [63:0] rng  [NI][C];
   logic [63:0] grng;
 
   function automatic logic [31:0] step(ref logic [63:0] state);
@@ -122,61 +126,66 @@ module tb_merge;
   endfunction
 
   // environment per instance and context
-  logic         hv          [NI][C];
-  logic [U-1:0] huop        [NI][C][4];
-  logic [ 31:0] hpc         [NI][C];
-  logic         hpt         [NI][C];
-  logic [ 31:0] hppc        [NI][C];
-  logic [ 15:0] hpinfo      [NI][C];
-  logic [ 31:0] pc_next     [NI][C];
-  int           gap         [NI][C];
-  int           en_off      [NI][C];
-  int           irq_left    [NI][C];
-  logic         irq_end_kill[NI][C];
-  int           wait_left   [NI][C];
-  logic [  3:0] issue_hist  [NI][C];
-  logic [ 31:0] wbb         [NI][C];
-  logic [  2:0] sbf         [NI][C];
-  logic         divb        [NI][C];
-  logic [SeqW-1:0] last_seq [NI][C];
-  logic         ev_kill_all [NI][C];
-  logic         ev_kill_young[NI][C];
-  logic         ev_redirect [NI][C];
-  logic [SeqW-1:0] ev_seq   [NI][C];
-  logic [  3:0] base_prio   [NI][C];
+  logic              hv                   [NI] [C];
+  logic   [   U-1:0] huop                 [NI] [C] [4];
+  logic   [    31:0] hpc                  [NI] [C];
+  logic              hpt                  [NI] [C];
+  logic   [    31:0] hppc                 [NI] [C];
+  logic   [    15:0] hpinfo               [NI] [C];
+  logic   [    31:0] pc_next              [NI] [C];
+  int                gap                  [NI] [C];
+  int                en_off               [NI] [C];
+  int                irq_left             [NI] [C];
+  logic              irq_end_kill         [NI] [C];
+  int                wait_left            [NI] [C];
+  logic   [     3:0] issue_hist           [NI] [C];
+  logic   [    31:0] wbb                  [NI] [C];
+  logic   [     2:0] sbf                  [NI] [C];
+  logic              divb                 [NI] [C];
+  logic   [SeqW-1:0] last_seq             [NI] [C];
+  logic              ev_kill_all          [NI] [C];
+  logic              ev_kill_young        [NI] [C];
+  logic              ev_redirect          [NI] [C];
+  logic   [SeqW-1:0] ev_seq               [NI] [C];
+  logic   [     3:0] base_prio            [NI] [C];
 
   // reference model of the issue rules
-  logic [  3:0] m_issued    [NI][C];
-  logic         m_started   [NI][C];
-  logic [SeqW-1:0] m_seq_next[NI][C];
-  logic [SeqW-1:0] m_pkt_seq[NI][C];
-  logic         m_serial_block[NI][C];
-  logic         r_any       [NI][C][2];
-  logic         r_alive     [NI][C][2];
-  logic [SeqW-1:0] r_seq    [NI][C][2];
-  logic [ 31:0] r_late      [NI][C][2];
-  logic [ 31:0] r_div_dst   [NI][C][2];
-  logic         r_store     [NI][C][2];
-  logic         r_div       [NI][C][2];
-  int           wait_cnt    [NI][C][4];
-  int           wait_max    [NI][2];
+  logic   [     3:0] m_issued             [NI] [C];
+  logic              m_started            [NI] [C];
+  logic   [SeqW-1:0] m_seq_next           [NI] [C];
+  logic   [SeqW-1:0] m_pkt_seq            [NI] [C];
+  logic              m_serial_block       [NI] [C];
+  logic              r_any                [NI] [C] [2];
+  logic              r_alive              [NI] [C] [2];
+  logic   [SeqW-1:0] r_seq                [NI] [C] [2];
+  logic   [    31:0] r_late               [NI] [C] [2];
+  logic   [    31:0] r_div_dst            [NI] [C] [2];
+  logic              r_store              [NI] [C] [2];
+  logic              r_div                [NI] [C] [2];
+  int                wait_cnt             [NI] [C] [4];
+  int                wait_max             [NI] [2];
 
   // statistics
-  longint       cycle;
-  longint       ops_issued  [NI];
-  longint       pkts_done   [NI][C];
-  longint       sec_ops     [NI];
-  longint       prim_cycles_compared;
-  longint       prim_issue_compared;
-  longint       last_pop    [NI];
-  longint       split_pkts  [NI];
-  longint       mid_split_prim;
-  int           switches_clean;
-  int           switches_dirty;
-  logic         cmp_active;
-  int           prim_off;
-  int           cycles_total;
-  logic [ 31:0] seed;
+  longint            cycle;
+  longint            ops_issued           [NI];
+  longint            pkts_done            [NI] [C];
+  longint            sec_ops              [NI];
+  longint            prim_cycles_compared;
+  longint            prim_issue_compared;
+  longint            last_pop             [NI];
+  longint            split_pkts           [NI];
+  longint            mid_split_prim;
+  int                switches_clean;
+  int                switches_dirty;
+  logic              cmp_active;
+  int                prim_off;
+  int                cycles_total;
+  logic   [    31:0] seed;
+  logic              stress;
+  int                stress_at;
+  int                reset_at;
+  int                reset_left;
+  int                resets;
 
   // uop helpers
   function automatic logic [3:0] fu_of(logic [U-1:0] u);
@@ -190,25 +199,26 @@ module tb_merge;
   function automatic logic is_late(logic [U-1:0] u);
     logic [3:0] fu;
     logic [4:0] op;
-    fu = fu_of(u);
-    op = op_of(u);
+    logic load;
+    fu   = fu_of(u);
+    op   = op_of(u);
+    load = op == `DKD_LSU_LB || op == `DKD_LSU_LH || op == `DKD_LSU_LW;
+    load = load || op == `DKD_LSU_LBU || op == `DKD_LSU_LHU || op == `DKD_LSU_LR;
     if (!u[`DKD_UOP_V] || !u[`DKD_UOP_RD_WE]) return 1'b0;
-    if (fu == `DKD_FU_MUL || fu == `DKD_FU_DIV) return 1'b1;
-    if (fu == `DKD_FU_MAC && (op == `DKD_MAC_ACCR || op == `DKD_MAC_ACCRH || op == `DKD_MAC_ACCEXT))
-      return 1'b1;
-    if (fu == `DKD_FU_LSU && (op == `DKD_LSU_LB || op == `DKD_LSU_LH || op == `DKD_LSU_LW
-        || op == `DKD_LSU_LBU || op == `DKD_LSU_LHU || op == `DKD_LSU_LR))
-      return 1'b1;
-    return 1'b0;
+    if (fu == FuMul || fu == FuDiv) return 1'b1;
+    if (fu == FuMac) return op == `DKD_MAC_ACCR || op == `DKD_MAC_ACCRH || op == `DKD_MAC_ACCEXT;
+    return fu == FuLsu && load;
   endfunction
 
   function automatic logic is_store(logic [U-1:0] u);
-    return u[`DKD_UOP_V] && fu_of(u) == `DKD_FU_LSU
-        && (op_of(u) == `DKD_LSU_SB || op_of(u) == `DKD_LSU_SH || op_of(u) == `DKD_LSU_SW);
+    logic [4:0] op;
+    op = op_of(u);
+    if (!u[`DKD_UOP_V] || fu_of(u) != FuLsu) return 1'b0;
+    return op == `DKD_LSU_SB || op == `DKD_LSU_SH || op == `DKD_LSU_SW;
   endfunction
 
   function automatic logic is_div(logic [U-1:0] u);
-    return u[`DKD_UOP_V] && fu_of(u) == `DKD_FU_DIV;
+    return u[`DKD_UOP_V] && fu_of(u) == FuDiv;
   endfunction
 
   function automatic logic [3:0] valid_mask(int i, int c);
@@ -301,6 +311,17 @@ module tb_merge;
         end
       endcase
     end
+    if (stress) begin
+      rd_we  = 1'b0;
+      rs1_re = 1'b0;
+      rs2_re = 1'b0;
+      serial = 1'b0;
+      if (fu == `DKD_FU_LSU || fu == `DKD_FU_CSR) begin
+        fu = `DKD_FU_BRU;
+        op = `DKD_BRU_BNE;
+      end
+      if (fu == `DKD_FU_DIV) fu = `DKD_FU_MUL;
+    end
     if (rd_we) rd_used[rd] = 1'b1;
     u = '0;
     u[`DKD_UOP_V] = 1'b1;
@@ -317,14 +338,14 @@ module tb_merge;
   endtask
 
   task automatic gen_packet(int i, int c);
-    logic [31:0] r;
-    logic [3:0] mask;
-    logic [7:0] rd_used;
+    logic [ 31:0] r;
+    logic [  3:0] mask;
+    logic [  7:0] rd_used;
     logic [U-1:0] u;
     r = draw(i, c);
     rd_used = 8'd0;
     for (int k = 0; k < 4; k++) huop[i][c][k] = '0;
-    if (r[5:0] == 0) begin
+    if (r[5:0] == 0 && !stress) begin
       u = '0;
       u[`DKD_UOP_V] = 1'b1;
       u[`DKD_UOP_ILL] = 1'b1;
@@ -352,7 +373,7 @@ module tb_merge;
 
   // a context's environment starts over, used at reset and at a clean primary switch
   task automatic reset_env(int i, int c, int head_gap);
-    hv[i][c] = 1'b0;
+    hv[i][c] = head_gap == 0;
     gap[i][c] = head_gap;
     en_off[i][c] = 0;
     irq_left[i][c] = 0;
@@ -463,14 +484,19 @@ module tb_merge;
       if (is_valid[i][s]) begin
         ctx = int'(is_ctx[i][s*2+:2]);
         pos = int'(is_pos[i][s*2+:2]);
-        u = is_uop[i][s*U+:U];
+        u   = is_uop[i][s*U+:U];
         if (!fe_head_valid[i][ctx] || !go_c[ctx])
-          $fatal(1, "cycle %0d inst %0d slot %0d: ctx %0d issued while not allowed", cycle, i, s, ctx);
-        if (!slot_fits(s, pos)) $fatal(1, "cycle %0d inst %0d: pos %0d on slot %0d", cycle, i, pos, s);
+          $fatal(
+              1, "cycle %0d inst %0d slot %0d: ctx %0d issued while not allowed", cycle, i, s, ctx
+          );
+        if (!slot_fits(s, pos))
+          $fatal(1, "cycle %0d inst %0d: pos %0d on slot %0d", cycle, i, pos, s);
         if (u !== huop[i][ctx][pos] || !u[`DKD_UOP_V])
           $fatal(1, "cycle %0d inst %0d slot %0d: uop differs from head", cycle, i, s);
-        if (m_issued[i][ctx][pos]) $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d issued twice", cycle, i, ctx, pos);
-        if (now_pos[i][ctx][pos]) $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d on two slots", cycle, i, ctx, pos);
+        if (m_issued[i][ctx][pos])
+          $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d issued twice", cycle, i, ctx, pos);
+        if (now_pos[i][ctx][pos])
+          $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d on two slots", cycle, i, ctx, pos);
         now_pos[i][ctx][pos] = 1'b1;
         now_slot_of_pos[i][ctx][pos] = 4'(s);
         if (is_pc[i][s*32+:32] !== hpc[i][ctx] || is_pred_pc[i][s*32+:32] !== hppc[i][ctx]
@@ -481,14 +507,21 @@ module tb_merge;
         if (is_first[i][s] !== !m_started[i][ctx])
           $fatal(1, "cycle %0d inst %0d slot %0d: is_first wrong", cycle, i, s);
         if (is_seq[i][s*SeqW+:SeqW] !== (m_started[i][ctx] ? m_pkt_seq[i][ctx] : m_seq_next[i][ctx]))
-          $fatal(1, "cycle %0d inst %0d slot %0d: seq %0d expected %0d", cycle, i, s,
-                 is_seq[i][s*SeqW+:SeqW], m_started[i][ctx] ? m_pkt_seq[i][ctx] : m_seq_next[i][ctx]);
+          $fatal(
+              1,
+              "cycle %0d inst %0d slot %0d: seq %0d expected %0d",
+              cycle,
+              i,
+              s,
+              is_seq[i][s*SeqW+:SeqW],
+              m_started[i][ctx] ? m_pkt_seq[i][ctx] : m_seq_next[i][ctx]
+          );
       end
     end
 
     // completion and pops
     for (int c = 0; c < C; c++) begin
-      pend = valid_mask(i, c) & ~m_issued[i][c];
+      pend  = valid_mask(i, c) & ~m_issued[i][c];
       after = pend & ~now_pos[i][c];
       for (int s = 0; s < S; s++) begin
         if (is_valid[i][s] && int'(is_ctx[i][s*2+:2]) == c && is_last[i][s] !== (after == 4'd0))
@@ -508,7 +541,14 @@ module tb_merge;
         $fatal(1, "cycle %0d inst %0d: named primary issued while not valid", cycle, i);
       if (prim_here) begin
         if (go_c[c] && now_pos[i][c] != pend)
-          $fatal(1, "cycle %0d inst %0d: primary did not issue whole (%b of %b)", cycle, i, now_pos[i][c], pend);
+          $fatal(
+              1,
+              "cycle %0d inst %0d: primary did not issue whole (%b of %b)",
+              cycle,
+              i,
+              now_pos[i][c],
+              pend
+          );
         if (!go_c[c] && now_pos[i][c] != 4'd0)
           $fatal(1, "cycle %0d inst %0d: primary issued against the rules", cycle, i);
         for (int k = 0; k < 4; k++) begin
@@ -522,19 +562,25 @@ module tb_merge;
           $fatal(1, "cycle %0d inst %0d: cnt_pstall wrong", cycle, i);
       end
     end
-    if (!primary_valid && cnt_pstall[i]) $fatal(1, "cycle %0d inst %0d: cnt_pstall without primary", cycle, i);
+    if (!primary_valid && cnt_pstall[i])
+      $fatal(1, "cycle %0d inst %0d: cnt_pstall without primary", cycle, i);
     if (cnt_issue[i] !== is_valid[i]) $fatal(1, "cycle %0d inst %0d: cnt_issue wrong", cycle, i);
 
     // secondaries: slot-3 op last, and free slots never left idle
-    free_alu = int'(!prim_slots[0]) + int'(!prim_slots[1]);
+    free_alu  = int'(!prim_slots[0]) + int'(!prim_slots[1]);
     ready_alu = 0;
-    sec_alu = 0;
+    sec_alu   = 0;
     for (int c = 0; c < C; c++) begin
       if (c != p) begin
-        pend = valid_mask(i, c) & ~m_issued[i][c];
+        pend  = valid_mask(i, c) & ~m_issued[i][c];
         after = pend & ~now_pos[i][c];
         if (now_pos[i][c][3] && after != 4'd0)
-          $fatal(1, "cycle %0d inst %0d: secondary slot-3 op issued before its packet's others", cycle, i);
+          $fatal(
+              1,
+              "cycle %0d inst %0d: secondary slot-3 op issued before its packet's others",
+              cycle,
+              i
+          );
         if (go_c[c]) begin
           ready_alu += int'(pend[0]) + int'(pend[1]);
           if (pend[2] && !prim_slots[2] && !is_valid[i][2])
@@ -546,12 +592,19 @@ module tb_merge;
       end
     end
     if (sec_alu != ((free_alu < ready_alu) ? free_alu : ready_alu))
-      $fatal(1, "cycle %0d inst %0d: %0d alu ops issued, %0d free slots, %0d ready", cycle, i, sec_alu,
-             free_alu, ready_alu);
+      $fatal(
+          1,
+          "cycle %0d inst %0d: %0d alu ops issued, %0d free slots, %0d ready",
+          cycle,
+          i,
+          sec_alu,
+          free_alu,
+          ready_alu
+      );
 
     // waiting time of every ready secondary op in cycles its slot was free
     for (int c = 0; c < C; c++) begin
-      pend = valid_mask(i, c) & ~m_issued[i][c];
+      pend  = valid_mask(i, c) & ~m_issued[i][c];
       after = pend & ~now_pos[i][c];
       for (int k = 0; k < 4; k++) begin
         logic ready;
@@ -563,9 +616,17 @@ module tb_merge;
         end else if (slot_open) begin
           wait_cnt[i][c][k]++;
           if (wait_cnt[i][c][k] > ((k < 2) ? AluBound : SlotBound))
-            $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d waited %0d free cycles", cycle, i, c, k,
-                   wait_cnt[i][c][k]);
-          if (wait_cnt[i][c][k] > wait_max[i][k<2 ? 0 : 1]) wait_max[i][k<2 ? 0 : 1] = wait_cnt[i][c][k];
+            $fatal(
+                1,
+                "cycle %0d inst %0d: ctx %0d pos %0d waited %0d free cycles",
+                cycle,
+                i,
+                c,
+                k,
+                wait_cnt[i][c][k]
+            );
+          if (wait_cnt[i][c][k] > wait_max[i][k<2?0 : 1])
+            wait_max[i][k<2?0 : 1] = wait_cnt[i][c][k];
         end
       end
     end
@@ -579,12 +640,14 @@ module tb_merge;
     logic [U-1:0] u;
     for (int c = 0; c < C; c++) begin
       killed = fl_kill_all[i][c] || fl_kill_young[i][c] || fe_redirect_valid[i][c];
-      pend = valid_mask(i, c) & ~m_issued[i][c];
-      after = pend & ~now_pos[i][c];
+      pend   = valid_mask(i, c) & ~m_issued[i][c];
+      after  = pend & ~now_pos[i][c];
 
       // records age by one cycle, killed ones are dropped
       for (int a = 0; a < 2; a++) begin
-        if (fl_kill_all[i][c] || (fl_kill_young[i][c] && young(r_seq[i][c][a], fl_seq[i][c*SeqW+:SeqW])))
+        if (fl_kill_all[i][c] || (fl_kill_young[i][c] && young(
+                r_seq[i][c][a], fl_seq[i][c*SeqW+:SeqW]
+            )))
           r_alive[i][c][a] = 1'b0;
       end
       r_any[i][c][1] = r_any[i][c][0];
@@ -614,7 +677,11 @@ module tb_merge;
       // serial block
       if (fl_kill_all[i][c]) begin
         m_serial_block[i][c] = 1'b0;
-      end else if (now_pos[i][c] != 4'd0 && after == 4'd0 && (|(valid_mask(i, c) & serial_mask(i, c)))) begin
+      end else if (now_pos[i][c] != 4'd0 && after == 4'd0 && (|(valid_mask(
+              i, c
+          ) & serial_mask(
+              i, c
+          )))) begin
         m_serial_block[i][c] = 1'b1;
       end else if (!ctx_serial_busy[i][c] && !r_any[i][c][1]) begin
         m_serial_block[i][c] = 1'b0;
@@ -622,22 +689,22 @@ module tb_merge;
 
       // packet progress and sequence numbers
       if (killed) begin
-        m_issued[i][c] = 4'd0;
+        m_issued[i][c]  = 4'd0;
         m_started[i][c] = 1'b0;
         if (fl_kill_young[i][c]) m_seq_next[i][c] = fl_seq[i][c*SeqW+:SeqW] + 1'b1;
       end else if (now_pos[i][c] != 4'd0) begin
         if (!m_started[i][c]) begin
-          m_pkt_seq[i][c] = m_seq_next[i][c];
+          m_pkt_seq[i][c]  = m_seq_next[i][c];
           m_seq_next[i][c] = m_seq_next[i][c] + 1'b1;
         end
         if (after == 4'd0) begin
-          m_issued[i][c] = 4'd0;
+          m_issued[i][c]  = 4'd0;
           m_started[i][c] = 1'b0;
           pkts_done[i][c]++;
           last_pop[i] = cycle;
         end else begin
           if (!m_started[i][c] && !(primary_valid && int'(primary_ctx) == c)) split_pkts[i]++;
-          m_issued[i][c] = m_issued[i][c] | now_pos[i][c];
+          m_issued[i][c]  = m_issued[i][c] | now_pos[i][c];
           m_started[i][c] = 1'b1;
         end
       end
@@ -670,20 +737,30 @@ module tb_merge;
 
     // head packet
     if (killed) begin
-      hv[i][c] = 1'b0;
+      hv[i][c]  = 1'b0;
       gap[i][c] = 3 + int'(r1[1:0]);
       gen_packet(i, c);
     end else if (mg_head_pop[i][c]) begin
       gap[i][c] = (r1[3:2] == 2'd0) ? 1 + int'(r1[5:4]) : 0;
-      hv[i][c] = gap[i][c] == 0;
+      hv[i][c]  = gap[i][c] == 0;
       gen_packet(i, c);
     end else if (!hv[i][c]) begin
       if (gap[i][c] > 0) gap[i][c]--;
       hv[i][c] = gap[i][c] == 0;
     end
 
+    if (stress) begin
+      gap[i][c] = 0;
+      hv[i][c] = 1'b1;
+      ev_kill_all[i][c] = 1'b0;
+      ev_kill_young[i][c] = 1'b0;
+      ev_redirect[i][c] = 1'b0;
+      return;
+    end
+
     // hazard inputs
-    if (r1[9:6] == 4'd0) wbb[i][c] = r1[10] ? 32'd0 : (32'd1 << (1 + int'(r1[13:11]) % (RegRange - 1)));
+    if (r1[9:6] == 4'd0)
+      wbb[i][c] = r1[10] ? 32'd0 : (32'd1 << (1 + int'(r1[13:11]) % (RegRange - 1)));
     if (r1[16:14] == 3'd0) sbf[i][c] = 3'(int'(r1[19:17]) % 5);
     if (r1[23:20] == 4'd0) divb[i][c] = r1[24];
     if (wait_left[i][c] > 0) wait_left[i][c]--;
@@ -725,23 +802,13 @@ module tb_merge;
     else if (r3[29:22] == 8'd0) en_off[i][c] = 1 + int'(r2[22:18]);
   endtask
 
-  // watchdog
-  initial begin
-    #(10 * 64'd2_000_000);
-    $fatal(1, "watchdog: simulation did not finish");
-  end
-
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 32'd1;
-    if (!$value$plusargs("cycles=%d", cycles_total)) cycles_total = 40000;
-    grng = mix(64'h1234_5678, {32'd0, seed});
+  // model and environment start over, as after a reset of the whole complex
+  task automatic restart(logic [63:0] salt, int head_gap);
     for (int i = 0; i < NI; i++) begin
       for (int c = 0; c < C; c++) begin
         // the primary's stream is shared, the secondaries' differ between instances
-        rng[i][c] = (c == 0) ? mix(64'hABCD_0000, {32'd0, seed}) : mix(64'h5EC0_0000 + 64'(i * 16 + c), {
-          32'd0, seed
-        });
-        base_prio[i][c] = 4'(step(grng));
+        rng[i][c] = (c == int'(primary_ctx)) ? mix(salt, {32'd0, seed}) :
+            mix(salt + 64'h5EC0_0000 + 64'(i * 16 + c), {32'd0, seed});
         last_seq[i][c] = '0;
         m_issued[i][c] = '0;
         m_started[i][c] = 1'b0;
@@ -763,22 +830,47 @@ module tb_merge;
         ev_redirect[i][c] = 1'b0;
         ev_seq[i][c] = '0;
         now_pos[i][c] = '0;
+        reset_env(i, c, head_gap);
+      end
+      last_pop[i] = cycle;
+    end
+    // the primary's base priority is identical in both instances
+    base_prio[1][primary_ctx] = base_prio[0][primary_ctx];
+    cmp_active = 1'b1;
+  endtask
+
+  // watchdog
+  initial begin
+    #(10 * 64'd2_000_000);
+    $fatal(1, "watchdog: simulation did not finish");
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'd1;
+    if (!$value$plusargs("cycles=%d", cycles_total)) cycles_total = 60000;
+    if (!$value$plusargs("stress_at=%d", stress_at)) stress_at = 40000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 25000;
+    stress = $test$plusargs("stress");
+    grng   = mix(64'h1234_5678, {32'd0, seed});
+    for (int i = 0; i < NI; i++) begin
+      for (int c = 0; c < C; c++) begin
+        base_prio[i][c] = 4'(step(grng));
+        // stress runs pit one low-priority context against three high ones
+        if (stress) base_prio[i][c] = (c == C - 1) ? 4'd0 : 4'd15;
         pkts_done[i][c] = 0;
-        reset_env(i, c, 2);
       end
       ops_issued[i] = 0;
       sec_ops[i] = 0;
-      last_pop[i] = 0;
       split_pkts[i] = 0;
       wait_max[i][0] = 0;
       wait_max[i][1] = 0;
     end
-    // the primary's base priority is identical in both instances
-    base_prio[1][0] = base_prio[0][0];
     primary_ctx = 2'd0;
+    reset_left  = 0;
+    restart(64'hABCD_0000, 2);
     primary_valid = 1'b1;
-    cmp_active = 1'b1;
     prim_off = 0;
+    resets = 0;
     cycle = 0;
     prim_cycles_compared = 0;
     prim_issue_compared = 0;
@@ -804,6 +896,17 @@ module tb_merge;
     return sig;
   endfunction
 
+  logic [S*(1+2+U+32+SeqW)-1:0] prim_sig_a;
+  logic [S*(1+2+U+32+SeqW)-1:0] prim_sig_b;
+
+  always_comb begin
+    prim_sig_a = prim_sig(0);
+    prim_sig_b = prim_sig(1);
+  end
+
+  a_isolation :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_active |-> prim_sig_a == prim_sig_b);
+
   always @(posedge clk) begin
     if (rst_n) begin
       logic [31:0] g;
@@ -816,7 +919,8 @@ module tb_merge;
       // the primary issues identically whatever the secondaries do
       if (cmp_active) begin
         prim_cycles_compared++;
-        if (prim_sig(0) !== prim_sig(1)) $fatal(1, "cycle %0d: primary issue differs between instances", cycle);
+        if (prim_sig(0) !== prim_sig(1))
+          $fatal(1, "cycle %0d: primary issue differs between instances", cycle);
         if (prim_sig(0) != '0) prim_issue_compared++;
       end
 
@@ -828,6 +932,27 @@ module tb_merge;
           end
         end
         update_model(i);
+      end
+
+      // the last part of the run pits one low-priority context against three high ones
+      if (cycle == longint'(stress_at) && !stress) begin
+        stress = 1'b1;
+        for (int i = 0; i < NI; i++) begin
+          for (int c = 0; c < C; c++) begin
+            wbb[i][c] = 32'd0;
+            divb[i][c] = 1'b0;
+            sbf[i][c] = 3'd4;
+            wait_left[i][c] = 0;
+            irq_left[i][c] = 0;
+            en_off[i][c] = 0;
+            base_prio[i][c] = (c == C - 1) ? 4'd0 : 4'd15;
+            for (int k = 0; k < 4; k++) wait_cnt[i][c][k] = 0;
+          end
+          $display("inst %0d: longest wait before the stress phase, alu %0d, mac/ls %0d", i,
+                   wait_max[i][0], wait_max[i][1]);
+          wait_max[i][0] = 0;
+          wait_max[i][1] = 0;
+        end
       end
 
       // primary role changes, shared by both instances
@@ -847,7 +972,7 @@ module tb_merge;
       end
 
       // a clean switch flushes the new primary and restarts its stream in both instances
-      if (g[31:21] < 11'd2 && q != old) begin
+      if (g[31:21] < 11'd2 && q != old && cycle + 1 != longint'(reset_at)) begin
         primary_ctx <= 2'(q);
         cmp_active  <= clean;
         if (clean) begin
@@ -870,28 +995,47 @@ module tb_merge;
 
       for (int i = 0; i < NI; i++) begin
         drive(i);
-        if (cycle - last_pop[i] > WatchdogCycles) $fatal(1, "cycle %0d inst %0d: no packet completed", cycle, i);
+        if (cycle - last_pop[i] > WatchdogCycles)
+          $fatal(1, "cycle %0d inst %0d: no packet completed", cycle, i);
       end
 
       cycle++;
       if (cycle == longint'(cycles_total)) begin
         for (int i = 0; i < NI; i++) begin
-          $display("inst %0d: ops %0d (secondary %0d), split packets %0d, packets %0d %0d %0d %0d", i,
-                   ops_issued[i], sec_ops[i], split_pkts[i], pkts_done[i][0], pkts_done[i][1],
+          $display("inst %0d: ops %0d (secondary %0d), split packets %0d, packets %0d %0d %0d %0d",
+                   i, ops_issued[i], sec_ops[i], split_pkts[i], pkts_done[i][0], pkts_done[i][1],
                    pkts_done[i][2], pkts_done[i][3]);
-          $display("inst %0d: longest wait in free cycles, alu %0d (bound %0d), mac/ls %0d (bound %0d)", i,
-                   wait_max[i][0], AluBound, wait_max[i][1], SlotBound);
+          $display(
+              "inst %0d: longest wait in free cycles, alu %0d (bound %0d), mac/ls %0d (bound %0d)",
+              i, wait_max[i][0], AluBound, wait_max[i][1], SlotBound);
           for (int c = 0; c < C; c++) begin
-            if (pkts_done[i][c] < 100) $fatal(1, "inst %0d ctx %0d completed only %0d packets", i, c, pkts_done[i][c]);
+            if (pkts_done[i][c] < 100)
+              $fatal(1, "inst %0d ctx %0d completed only %0d packets", i, c, pkts_done[i][c]);
           end
         end
-        $display("isolation: %0d cycles compared, %0d primary issue cycles, %0d clean and %0d dirty switches",
-                 prim_cycles_compared, prim_issue_compared, switches_clean, switches_dirty);
-        $display("primary finished a split packet %0d times", mid_split_prim);
+        $display(
+            "isolation: %0d cycles compared, %0d primary issue cycles, %0d clean and %0d dirty switches",
+            prim_cycles_compared, prim_issue_compared, switches_clean, switches_dirty);
+        $display("primary finished a split packet %0d times, %0d resets in mid-traffic",
+                 mid_split_prim, resets);
+        if (resets == 0 && reset_at < cycles_total)
+          $fatal(1, "the reset in mid-traffic did not happen");
         if (prim_issue_compared < 1000) $fatal(1, "too few primary issue cycles compared");
         $display("TEST PASSED");
         $finish;
       end
+
+      // a reset in mid-traffic, heads are valid in the first cycle after it
+      if (cycle == longint'(reset_at)) begin
+        rst_n <= 1'b0;
+        reset_left = 3;
+        resets++;
+        restart(64'hEE00_0000 + 64'(cycle), 0);
+        for (int i = 0; i < NI; i++) drive(i);
+      end
+    end else if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) rst_n <= 1'b1;
     end
   end
 

@@ -1,0 +1,81 @@
+module dkd_arb_chk #(
+    parameter int NREQ   = 4,
+    parameter int NGNT   = 1,
+    parameter int PRIO_W = 4,
+    parameter int AGE_W  = 5
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [       NREQ-1:0] req,
+    input logic [NREQ*PRIO_W-1:0] prio,
+    input logic [       NGNT-1:0] free,
+    input logic [  NGNT*NREQ-1:0] gnt
+);
+
+  localparam int Bound = (1 << PRIO_W) - 1 + NREQ - 1;
+
+  logic [NREQ-1:0] won;
+  int granted;
+  int free_cnt;
+  int req_cnt;
+
+  always_comb begin
+    won = '0;
+    granted = 0;
+    for (int g = 0; g < NGNT; g++) begin
+      won |= gnt[g*NREQ+:NREQ];
+      granted += $countones(gnt[g*NREQ+:NREQ]);
+    end
+    free_cnt = $countones(free);
+    req_cnt  = $countones(req);
+  end
+
+  // free cycles lost since the last grant, restarted when the base priorities change
+  logic [7:0] wait_reg[NREQ];
+  logic [NREQ*PRIO_W-1:0] prio_reg;
+
+  always_ff @(posedge clk) begin
+    prio_reg <= prio;
+    for (int i = 0; i < NREQ; i++) begin
+      if (!rst_n || won[i] || !req[i] || prio != prio_reg) wait_reg[i] <= 8'd0;
+      else if (free != '0 && wait_reg[i] != 8'hFF) wait_reg[i] <= wait_reg[i] + 8'd1;
+    end
+  end
+
+  // grants: one per free slot, only to requesters, each requester at most once
+  a_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted == ((free_cnt < req_cnt) ? free_cnt : req_cnt));
+  a_one_each :
+  assert property (@(posedge clk) disable iff (!rst_n) granted == $countones(won));
+  a_to_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (won & ~req) == '0);
+
+  generate
+    for (genvar g = 0; g < NGNT; g++) begin : g_gnt
+      a_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt[g*NREQ+:NREQ]));
+      a_free :
+      assert property (@(posedge clk) disable iff (!rst_n) !free[g] |-> gnt[g*NREQ+:NREQ] == '0);
+    end
+    for (genvar i = 0; i < NREQ; i++) begin : g_req
+      a_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_reg[i] <= Bound);
+    end
+  endgenerate
+
+endmodule
+
+bind dkd_arb dkd_arb_chk #(
+    .NREQ  (NREQ),
+    .NGNT  (NGNT),
+    .PRIO_W(PRIO_W),
+    .AGE_W (AGE_W)
+) u_arb_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (req),
+    .prio (prio),
+    .free (free),
+    .gnt  (gnt)
+);
