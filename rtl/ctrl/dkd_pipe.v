@@ -132,6 +132,9 @@ module dkd_pipe (
   localparam integer NposW = 3;
   localparam integer NPort = 2 * NSlot;
   localparam integer NAlu = 2;
+  localparam integer CsrNumW = 12;
+  localparam integer ZimmLsb = 12;
+  localparam integer ShamtW = 5;
   localparam integer MacSlot = 2;
   localparam integer LsSlot = 3;
   localparam [SeqW-1:0] YoungSpan = 4'd8;
@@ -237,34 +240,42 @@ module dkd_pipe (
   reg wb_wfi_reg;
   reg wb_fencei_reg;
   reg wb_csr_we_reg;
-  reg [11:0] wb_csr_addr_reg;
+  reg [CsrNumW-1:0] wb_csr_addr_reg;
   reg [XLen-1:0] wb_csr_wdata_reg;
 
   // mg to rd
-  integer slot;
-  integer ctx;
-  integer port;
+  integer mg_slot;
+  integer mg_ctx;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_valid_reg <= {NSlot{1'b0}};
       rd_cap_reg   <= {NCtx{1'b0}};
     end else begin
-      for (slot = 0; slot < NSlot; slot = slot + 1) begin
-        rd_valid_reg[slot] <= is_valid[slot] && !killed(
-            is_ctx[slot*CtxW+:CtxW], is_seq[slot*SeqW+:SeqW], fl_kill_all, fl_kill_young, fl_seq);
+      for (mg_slot = 0; mg_slot < NSlot; mg_slot = mg_slot + 1) begin
+        rd_valid_reg[mg_slot] <= is_valid[mg_slot] && !killed(
+            is_ctx[mg_slot*CtxW+:CtxW],
+            is_seq[mg_slot*SeqW+:SeqW],
+            fl_kill_all,
+            fl_kill_young,
+            fl_seq
+        );
       end
-      for (ctx = 0; ctx < NCtx; ctx = ctx + 1) begin
-        rd_cap_reg[ctx] <= 1'b0;
-        for (slot = 0; slot < NSlot; slot = slot + 1) begin
-          if (is_valid[slot] && (is_ctx[slot*CtxW+:CtxW] == ctx[CtxW-1:0]) && is_first[slot]
-              && !is_last[slot]) begin
-            rd_cap_reg[ctx] <= 1'b1;
+      for (mg_ctx = 0; mg_ctx < NCtx; mg_ctx = mg_ctx + 1) begin
+        rd_cap_reg[mg_ctx] <= 1'b0;
+        for (mg_slot = 0; mg_slot < NSlot; mg_slot = mg_slot + 1) begin
+          if (is_valid[mg_slot] && (is_ctx[mg_slot*CtxW+:CtxW] == mg_ctx[CtxW-1:0]) && is_first[mg_slot]
+              && !is_last[mg_slot]) begin
+            rd_cap_reg[mg_ctx] <= 1'b1;
           end
         end
       end
     end
   end
+
+  integer head_slot;
+  integer head_ctx;
+  integer head_pos;
 
   always @(posedge clk) begin
     rd_ctx_reg <= is_ctx;
@@ -277,18 +288,18 @@ module dkd_pipe (
     rd_npos_reg <= is_npos;
     rd_pred_pc_reg <= is_pred_pc[LsSlot*XLen+:XLen];
     rd_pred_info_reg <= is_pred_info[LsSlot*PredW+:PredW];
-    for (ctx = 0; ctx < NCtx; ctx = ctx + 1) begin
-      for (slot = 0; slot < NSlot; slot = slot + 1) begin
-        if (is_valid[slot] && (is_ctx[slot*CtxW+:CtxW] == ctx[CtxW-1:0]) && is_first[slot]) begin
-          rd_cap_seq_reg[ctx*SeqW+:SeqW] <= is_seq[slot*SeqW+:SeqW];
+    for (head_ctx = 0; head_ctx < NCtx; head_ctx = head_ctx + 1) begin
+      for (head_slot = 0; head_slot < NSlot; head_slot = head_slot + 1) begin
+        if (is_valid[head_slot] && (is_ctx[head_slot*CtxW+:CtxW] == head_ctx[CtxW-1:0]) && is_first[head_slot]) begin
+          rd_cap_seq_reg[head_ctx*SeqW+:SeqW] <= is_seq[head_slot*SeqW+:SeqW];
         end
       end
-      for (port = 0; port < NSlot; port = port + 1) begin
-        rd_cap_src_reg[(ctx*NPort+2*port)*RegW+:RegW] <= head_src(
-            fe_head_uop[(ctx*NSlot+port)*UopW+:UopW], 1'b0
+      for (head_pos = 0; head_pos < NSlot; head_pos = head_pos + 1) begin
+        rd_cap_src_reg[(head_ctx*NPort+2*head_pos)*RegW+:RegW] <= head_src(
+            fe_head_uop[(head_ctx*NSlot+head_pos)*UopW+:UopW], 1'b0
         );
-        rd_cap_src_reg[(ctx*NPort+2*port+1)*RegW+:RegW] <= head_src(
-            fe_head_uop[(ctx*NSlot+port)*UopW+:UopW], 1'b1
+        rd_cap_src_reg[(head_ctx*NPort+2*head_pos+1)*RegW+:RegW] <= head_src(
+            fe_head_uop[(head_ctx*NSlot+head_pos)*UopW+:UopW], 1'b1
         );
       end
     end
@@ -327,18 +338,22 @@ module dkd_pipe (
   wire [NCtx*NSlot*XLen-1:0] bank_wdata;
 
   // read addresses per bank port, the whole packet when capturing
+  integer addr_slot;
+  integer addr_ctx;
+
   always @(*) begin
+    addr_slot  = 0;
     bank_raddr = {NCtx * NPort * RegW{1'b0}};
-    for (ctx = 0; ctx < NCtx; ctx = ctx + 1) begin
-      if (rd_cap_reg[ctx]) begin
-        bank_raddr[ctx*NPort*RegW+:NPort*RegW] = rd_cap_src_reg[ctx*NPort*RegW+:NPort*RegW];
+    for (addr_ctx = 0; addr_ctx < NCtx; addr_ctx = addr_ctx + 1) begin
+      if (rd_cap_reg[addr_ctx]) begin
+        bank_raddr[addr_ctx*NPort*RegW+:NPort*RegW] = rd_cap_src_reg[addr_ctx*NPort*RegW+:NPort*RegW];
       end else begin
-        for (slot = 0; slot < NSlot; slot = slot + 1) begin
-          if (rd_valid_reg[slot] && (rd_ctx_reg[slot*CtxW+:CtxW] == ctx[CtxW-1:0])) begin
-            bank_raddr[(ctx*NPort+2*rd_pos_reg[slot*PosW+:PosW])*RegW+:RegW] =
-                head_src(rd_uop_reg[slot*UopW+:UopW], 1'b0);
-            bank_raddr[(ctx*NPort+2*rd_pos_reg[slot*PosW+:PosW]+1)*RegW+:RegW] =
-                head_src(rd_uop_reg[slot*UopW+:UopW], 1'b1);
+        for (addr_slot = 0; addr_slot < NSlot; addr_slot = addr_slot + 1) begin
+          if (rd_valid_reg[addr_slot] && (rd_ctx_reg[addr_slot*CtxW+:CtxW] == addr_ctx[CtxW-1:0])) begin
+            bank_raddr[(addr_ctx*NPort+2*rd_pos_reg[addr_slot*PosW+:PosW])*RegW+:RegW] =
+                head_src(rd_uop_reg[addr_slot*UopW+:UopW], 1'b0);
+            bank_raddr[(addr_ctx*NPort+2*rd_pos_reg[addr_slot*PosW+:PosW]+1)*RegW+:RegW] =
+                head_src(rd_uop_reg[addr_slot*UopW+:UopW], 1'b1);
           end
         end
       end
@@ -364,12 +379,14 @@ module dkd_pipe (
   reg [NSlot*XLen-1:0] rd_rs1;
   reg [NSlot*XLen-1:0] rd_rs2;
 
+  integer read_slot;
+
   always @(*) begin
-    for (slot = 0; slot < NSlot; slot = slot + 1) begin
-      rd_rs1[slot*XLen+:XLen] = bank_rdata[{rd_ctx_reg[slot*CtxW+:CtxW],
-                                            rd_pos_reg[slot*PosW+:PosW], 1'b0}*XLen+:XLen];
-      rd_rs2[slot*XLen+:XLen] = bank_rdata[{rd_ctx_reg[slot*CtxW+:CtxW],
-                                            rd_pos_reg[slot*PosW+:PosW], 1'b1}*XLen+:XLen];
+    for (read_slot = 0; read_slot < NSlot; read_slot = read_slot + 1) begin
+      rd_rs1[read_slot*XLen+:XLen] = bank_rdata[{rd_ctx_reg[read_slot*CtxW+:CtxW],
+                                            rd_pos_reg[read_slot*PosW+:PosW], 1'b0}*XLen+:XLen];
+      rd_rs2[read_slot*XLen+:XLen] = bank_rdata[{rd_ctx_reg[read_slot*CtxW+:CtxW],
+                                            rd_pos_reg[read_slot*PosW+:PosW], 1'b1}*XLen+:XLen];
     end
   end
 
@@ -378,15 +395,17 @@ module dkd_pipe (
   wire [UopW-1:0] rd_uop3 = rd_uop_reg[LsSlot*UopW+:UopW];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  integer rd_slot;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ex1_valid_reg <= {NSlot{1'b0}};
       ex1_cap_reg   <= {NCtx{1'b0}};
     end else begin
-      for (slot = 0; slot < NSlot; slot = slot + 1) begin
-        ex1_valid_reg[slot] <= rd_valid_reg[slot] && !killed(
-            rd_ctx_reg[slot*CtxW+:CtxW],
-            rd_seq_reg[slot*SeqW+:SeqW],
+      for (rd_slot = 0; rd_slot < NSlot; rd_slot = rd_slot + 1) begin
+        ex1_valid_reg[rd_slot] <= rd_valid_reg[rd_slot] && !killed(
+            rd_ctx_reg[rd_slot*CtxW+:CtxW],
+            rd_seq_reg[rd_slot*SeqW+:SeqW],
             fl_kill_all,
             fl_kill_young,
             fl_seq
@@ -425,21 +444,25 @@ module dkd_pipe (
   reg [NCtx*NPort*SeqW-1:0] cap_byp_seq;
   wire [NCtx*NPort*XLen-1:0] cap_byp_data;
 
+  integer fwd_slot;
+  integer fwd_ctx;
+  integer fwd_port;
+
   always @(*) begin
-    for (slot = 0; slot < NSlot; slot = slot + 1) begin
-      byp_ctx[(2*slot)*CtxW+:CtxW] = ex1_ctx_reg[slot*CtxW+:CtxW];
-      byp_ctx[(2*slot+1)*CtxW+:CtxW] = ex1_ctx_reg[slot*CtxW+:CtxW];
-      byp_reg[(2*slot)*RegW+:RegW] = head_src(ex1_uop_reg[slot*UopW+:UopW], 1'b0);
-      byp_reg[(2*slot+1)*RegW+:RegW] = head_src(ex1_uop_reg[slot*UopW+:UopW], 1'b1);
-      byp_seq[(2*slot)*SeqW+:SeqW] = ex1_seq_reg[slot*SeqW+:SeqW];
-      byp_seq[(2*slot+1)*SeqW+:SeqW] = ex1_seq_reg[slot*SeqW+:SeqW];
-      byp_base[(2*slot)*XLen+:XLen] = ex1_rs1_reg[slot*XLen+:XLen];
-      byp_base[(2*slot+1)*XLen+:XLen] = ex1_rs2_reg[slot*XLen+:XLen];
+    for (fwd_slot = 0; fwd_slot < NSlot; fwd_slot = fwd_slot + 1) begin
+      byp_ctx[(2*fwd_slot)*CtxW+:CtxW] = ex1_ctx_reg[fwd_slot*CtxW+:CtxW];
+      byp_ctx[(2*fwd_slot+1)*CtxW+:CtxW] = ex1_ctx_reg[fwd_slot*CtxW+:CtxW];
+      byp_reg[(2*fwd_slot)*RegW+:RegW] = head_src(ex1_uop_reg[fwd_slot*UopW+:UopW], 1'b0);
+      byp_reg[(2*fwd_slot+1)*RegW+:RegW] = head_src(ex1_uop_reg[fwd_slot*UopW+:UopW], 1'b1);
+      byp_seq[(2*fwd_slot)*SeqW+:SeqW] = ex1_seq_reg[fwd_slot*SeqW+:SeqW];
+      byp_seq[(2*fwd_slot+1)*SeqW+:SeqW] = ex1_seq_reg[fwd_slot*SeqW+:SeqW];
+      byp_base[(2*fwd_slot)*XLen+:XLen] = ex1_rs1_reg[fwd_slot*XLen+:XLen];
+      byp_base[(2*fwd_slot+1)*XLen+:XLen] = ex1_rs2_reg[fwd_slot*XLen+:XLen];
     end
-    for (ctx = 0; ctx < NCtx; ctx = ctx + 1) begin
-      for (port = 0; port < NPort; port = port + 1) begin
-        cap_byp_ctx[(ctx*NPort+port)*CtxW+:CtxW] = ctx[CtxW-1:0];
-        cap_byp_seq[(ctx*NPort+port)*SeqW+:SeqW] = ex1_cap_seq_reg[ctx*SeqW+:SeqW];
+    for (fwd_ctx = 0; fwd_ctx < NCtx; fwd_ctx = fwd_ctx + 1) begin
+      for (fwd_port = 0; fwd_port < NPort; fwd_port = fwd_port + 1) begin
+        cap_byp_ctx[(fwd_ctx*NPort+fwd_port)*CtxW+:CtxW] = fwd_ctx[CtxW-1:0];
+        cap_byp_seq[(fwd_ctx*NPort+fwd_port)*SeqW+:SeqW] = ex1_cap_seq_reg[fwd_ctx*SeqW+:SeqW];
       end
     end
   end
@@ -459,11 +482,13 @@ module dkd_pipe (
   reg [UopW-1:0] ex2_alu_uop;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  integer alu_slot;
+
   always @(*) begin
-    for (slot = 0; slot < NAlu; slot = slot + 1) begin
-      ex2_alu_uop = ex2_uop_reg[slot*UopW+:UopW];
-      ex2_fwd_valid[slot] = ex2_valid_reg[slot] && ex2_alu_uop[`DKD_UOP_RD_WE];
-      ex2_alu_rd[slot*RegW+:RegW] = ex2_alu_uop[`DKD_UOP_RD];
+    for (alu_slot = 0; alu_slot < NAlu; alu_slot = alu_slot + 1) begin
+      ex2_alu_uop = ex2_uop_reg[alu_slot*UopW+:UopW];
+      ex2_fwd_valid[alu_slot] = ex2_valid_reg[alu_slot] && ex2_alu_uop[`DKD_UOP_RD_WE];
+      ex2_alu_rd[alu_slot*RegW+:RegW] = ex2_alu_uop[`DKD_UOP_RD];
     end
   end
 
@@ -533,15 +558,17 @@ module dkd_pipe (
   reg [NSlot*XLen-1:0] op_rs2;
   reg [NSlot-1:0] ex1_live;
 
+  integer operand_slot;
+
   always @(*) begin
-    for (slot = 0; slot < NSlot; slot = slot + 1) begin
-      op_rs1[slot*XLen+:XLen] = ex1_first_reg[slot] ? byp_data[(2*slot)*XLen+:XLen]
-          : cap_rs1[slot*XLen+:XLen];
-      op_rs2[slot*XLen+:XLen] = ex1_first_reg[slot] ? byp_data[(2*slot+1)*XLen+:XLen]
-          : cap_rs2[slot*XLen+:XLen];
-      ex1_live[slot] = ex1_valid_reg[slot] && !killed(
-        ex1_ctx_reg[slot*CtxW+:CtxW],
-        ex1_seq_reg[slot*SeqW+:SeqW],
+    for (operand_slot = 0; operand_slot < NSlot; operand_slot = operand_slot + 1) begin
+      op_rs1[operand_slot*XLen+:XLen] = ex1_first_reg[operand_slot] ? byp_data[(2*operand_slot)*XLen+:XLen]
+          : cap_rs1[operand_slot*XLen+:XLen];
+      op_rs2[operand_slot*XLen+:XLen] = ex1_first_reg[operand_slot] ? byp_data[(2*operand_slot+1)*XLen+:XLen]
+          : cap_rs2[operand_slot*XLen+:XLen];
+      ex1_live[operand_slot] = ex1_valid_reg[operand_slot] && !killed(
+        ex1_ctx_reg[operand_slot*CtxW+:CtxW],
+        ex1_seq_reg[operand_slot*SeqW+:SeqW],
         wb_kill_all,
         wb_kill_young,
         wb_kill_seq
@@ -595,7 +622,7 @@ module dkd_pipe (
       .ex1_op      (ex1_uop2[`DKD_UOP_OP]),
       .ex1_a       (op_rs1[MacSlot*XLen+:XLen]),
       .ex1_b       (op_rs2[MacSlot*XLen+:XLen]),
-      .ex1_shamt   (ex1_imm2[4:0]),
+      .ex1_shamt   (ex1_imm2[ShamtW-1:0]),
       .ex2_acc_in  (mac_acc_in),
       .ex2_rd_data (mac_rd_data),
       .ex2_acc_data(mac_acc_data)
@@ -696,7 +723,7 @@ module dkd_pipe (
   wire [XLen-1:0] ex1_imm3 = ex1_uop3[`DKD_UOP_IMM];
   /* verilator lint_on UNUSEDSIGNAL */
   wire csr_imm_form = ex1_uop3[`DKD_UOP_OP] >= `DKD_CSR_RWI;
-  wire [XLen-1:0] csr_src = csr_imm_form ? {{(XLen - RegW) {1'b0}}, ex1_imm3[16:12]}
+  wire [XLen-1:0] csr_src = csr_imm_form ? {{(XLen - RegW) {1'b0}}, ex1_imm3[ZimmLsb+:RegW]}
       : op_rs1[LsSlot*XLen+:XLen];
 
   reg [NSlot*XLen-1:0] ex1_result;
@@ -707,14 +734,15 @@ module dkd_pipe (
     ex1_result[LsSlot*XLen+:XLen] = (ex1_fu3 == `DKD_FU_CSR) ? csr_src : br_link;
   end
 
+  integer ex1_slot;
   always @(posedge clk) begin
     if (!rst_n) begin
       ex2_valid_reg <= {NSlot{1'b0}};
     end else begin
-      for (slot = 0; slot < NSlot; slot = slot + 1) begin
-        ex2_valid_reg[slot] <= ex1_valid_reg[slot] && !killed(
-            ex1_ctx_reg[slot*CtxW+:CtxW],
-            ex1_seq_reg[slot*SeqW+:SeqW],
+      for (ex1_slot = 0; ex1_slot < NSlot; ex1_slot = ex1_slot + 1) begin
+        ex2_valid_reg[ex1_slot] <= ex1_valid_reg[ex1_slot] && !killed(
+            ex1_ctx_reg[ex1_slot*CtxW+:CtxW],
+            ex1_seq_reg[ex1_slot*SeqW+:SeqW],
             fl_kill_all,
             fl_kill_young,
             fl_seq
@@ -785,8 +813,8 @@ module dkd_pipe (
   wire [XLen-1:0] csr_src_reg = ex2_result_reg[LsSlot*XLen+:XLen];
   wire ex2_csr = ex2_fu3 == `DKD_FU_CSR;
   wire csr_set_clear = (ex2_op3 != `DKD_CSR_RW) && (ex2_op3 != `DKD_CSR_RWI);
-  wire csr_src_zero = (ex2_op3 >= `DKD_CSR_RWI) ? (ex2_imm3[16:12] == 5'd0)
-      : (ex2_uop3[`DKD_UOP_RS1] == 5'd0);
+  wire csr_src_zero = (ex2_op3 >= `DKD_CSR_RWI) ? (ex2_imm3[ZimmLsb+:RegW] == {RegW{1'b0}})
+      : (ex2_uop3[`DKD_UOP_RS1] == {RegW{1'b0}});
   wire csr_write = ex2_csr && !(csr_set_clear && csr_src_zero);
   wire [XLen-1:0] csr_rdata;
   wire csr_illegal;
@@ -849,10 +877,12 @@ module dkd_pipe (
   reg [NSlot*XLen-1:0] ex2_wb_data;
   reg [NSlot-1:0] ex2_wb_we;
 
+  integer result_slot;
+
   always @(*) begin
-    for (slot = 0; slot < NSlot; slot = slot + 1) begin
-      ex2_wb_data[slot*XLen+:XLen] = ex2_result_reg[slot*XLen+:XLen];
-      ex2_wb_we[slot] = ex2_uop_reg[slot*UopW+`DKD_UOP_RD_WE];
+    for (result_slot = 0; result_slot < NSlot; result_slot = result_slot + 1) begin
+      ex2_wb_data[result_slot*XLen+:XLen] = ex2_result_reg[result_slot*XLen+:XLen];
+      ex2_wb_we[result_slot] = ex2_uop_reg[result_slot*UopW+`DKD_UOP_RD_WE];
     end
     ex2_wb_data[MacSlot*XLen+:XLen] = mac_rd_data;
     ex2_wb_we[MacSlot] = ex2_uop2[`DKD_UOP_RD_WE] && (ex2_fu2 != `DKD_FU_DIV);
@@ -870,14 +900,15 @@ module dkd_pipe (
     end
   end
 
+  integer ex2_slot;
   always @(posedge clk) begin
     if (!rst_n) begin
       wb_valid_reg <= {NSlot{1'b0}};
     end else begin
-      for (slot = 0; slot < NSlot; slot = slot + 1) begin
-        wb_valid_reg[slot] <= ex2_valid_reg[slot] && !killed(
-            ex2_ctx_reg[slot*CtxW+:CtxW],
-            ex2_seq_reg[slot*SeqW+:SeqW],
+      for (ex2_slot = 0; ex2_slot < NSlot; ex2_slot = ex2_slot + 1) begin
+        wb_valid_reg[ex2_slot] <= ex2_valid_reg[ex2_slot] && !killed(
+            ex2_ctx_reg[ex2_slot*CtxW+:CtxW],
+            ex2_seq_reg[ex2_slot*SeqW+:SeqW],
             fl_kill_all,
             fl_kill_young,
             fl_seq
@@ -886,6 +917,8 @@ module dkd_pipe (
     end
   end
 
+  integer wb_slot;
+
   always @(posedge clk) begin
     wb_ctx_reg  <= ex2_ctx_reg;
     wb_pos_reg  <= ex2_pos_reg;
@@ -893,8 +926,8 @@ module dkd_pipe (
     wb_pc_reg   <= ex2_pc_reg;
     wb_last_reg <= ex2_last_reg;
     wb_npos_reg <= ex2_npos_reg;
-    for (slot = 0; slot < NSlot; slot = slot + 1) begin
-      wb_rd_reg[slot*RegW+:RegW] <= uop_rd(ex2_uop_reg[slot*UopW+:UopW]);
+    for (wb_slot = 0; wb_slot < NSlot; wb_slot = wb_slot + 1) begin
+      wb_rd_reg[wb_slot*RegW+:RegW] <= uop_rd(ex2_uop_reg[wb_slot*UopW+:UopW]);
     end
     wb_rd_we_reg <= ex2_wb_we;
     wb_data_reg <= ex2_wb_data;
@@ -912,7 +945,7 @@ module dkd_pipe (
     wb_wfi_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_WFI);
     wb_fencei_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_FENCEI);
     wb_csr_we_reg <= csr_write && !csr_illegal;
-    wb_csr_addr_reg <= ex2_imm3[11:0];
+    wb_csr_addr_reg <= ex2_imm3[CsrNumW-1:0];
     wb_csr_wdata_reg <= csr_new;
   end
 
@@ -923,7 +956,7 @@ module dkd_pipe (
   wire [NCtx*XLen-1:0] mie;
   wire csr_we;
   wire [CtxW-1:0] csr_wctx;
-  wire [11:0] csr_waddr;
+  wire [CsrNumW-1:0] csr_waddr;
   wire [XLen-1:0] csr_wdata;
   wire trap_valid;
   wire [CtxW-1:0] trap_ctx;
@@ -942,7 +975,7 @@ module dkd_pipe (
       .clk              (clk),
       .rst_n            (rst_n),
       .rd_ctx           (ex2_ctx3),
-      .rd_addr          (ex2_imm3[11:0]),
+      .rd_addr          (ex2_imm3[CsrNumW-1:0]),
       .rd_priv          (ex2_priv),
       .rd_write         (csr_write),
       .rd_data          (csr_rdata),
@@ -1141,20 +1174,22 @@ module dkd_pipe (
   // context has a packet between rd and wb, in hold, waiting or with a csr update queued
   reg [NCtx-1:0] stage_busy;
 
+  integer busy_slot;
+
   always @(*) begin
     stage_busy = {NCtx{1'b0}};
-    for (slot = 0; slot < NSlot; slot = slot + 1) begin
-      if (rd_valid_reg[slot]) begin
-        stage_busy[rd_ctx_reg[slot*CtxW+:CtxW]] = 1'b1;
+    for (busy_slot = 0; busy_slot < NSlot; busy_slot = busy_slot + 1) begin
+      if (rd_valid_reg[busy_slot]) begin
+        stage_busy[rd_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
-      if (ex1_valid_reg[slot]) begin
-        stage_busy[ex1_ctx_reg[slot*CtxW+:CtxW]] = 1'b1;
+      if (ex1_valid_reg[busy_slot]) begin
+        stage_busy[ex1_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
-      if (ex2_valid_reg[slot]) begin
-        stage_busy[ex2_ctx_reg[slot*CtxW+:CtxW]] = 1'b1;
+      if (ex2_valid_reg[busy_slot]) begin
+        stage_busy[ex2_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
-      if (wb_valid_reg[slot]) begin
-        stage_busy[wb_ctx_reg[slot*CtxW+:CtxW]] = 1'b1;
+      if (wb_valid_reg[busy_slot]) begin
+        stage_busy[wb_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
     end
   end

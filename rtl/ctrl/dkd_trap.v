@@ -176,6 +176,8 @@ module dkd_trap (
   localparam integer NposW = 3;
   localparam integer CodeW = 7;
   localparam integer NReg = 32;
+  localparam integer CsrNumW = 12;
+  localparam integer AlignW = $clog2(`DKD_PKT_BYTES);
   localparam integer DivPort = 2;
   localparam integer LsPort = 3;
   localparam [SeqW-1:0] YoungSpan = 4'd8;
@@ -201,7 +203,7 @@ module dkd_trap (
   wire [NCtx*XLen-1:0] trap_req_tval;
   wire [NCtx*PrioW-1:0] trap_req_level;
   wire [NCtx-1:0] csrw_req_new;
-  wire [NCtx*12-1:0] csrw_req_addr;
+  wire [NCtx*CsrNumW-1:0] csrw_req_addr;
   wire [NCtx*XLen-1:0] csrw_req_data;
   wire [NCtx-1:0] mret_req_new;
 
@@ -211,7 +213,7 @@ module dkd_trap (
   reg [XLen-1:0] trap_pend_tval_reg[0:NCtx-1];
   reg [PrioW-1:0] trap_pend_level_reg[0:NCtx-1];
   reg [NCtx-1:0] csrw_pend_reg;
-  reg [11:0] csrw_pend_addr_reg[0:NCtx-1];
+  reg [CsrNumW-1:0] csrw_pend_addr_reg[0:NCtx-1];
   reg [XLen-1:0] csrw_pend_data_reg[0:NCtx-1];
   reg [NCtx-1:0] mret_pend_reg;
 
@@ -251,7 +253,7 @@ module dkd_trap (
       reg hold_wfi_reg;
       reg hold_fencei_reg;
       reg hold_csr_we_reg;
-      reg [11:0] hold_csr_addr_reg;
+      reg [CsrNumW-1:0] hold_csr_addr_reg;
       reg [XLen-1:0] hold_csr_wdata_reg;
       reg wait_reg;
       reg [RegW-1:0] wait_rd_reg;
@@ -286,6 +288,7 @@ module dkd_trap (
       integer pos;
 
       always @(*) begin
+        pos = 0;
         pkt_seq = {SeqW{1'b0}};
         pkt_pc = {XLen{1'b0}};
         pkt_npos = {NposW{1'b0}};
@@ -320,7 +323,8 @@ module dkd_trap (
       wire want_irq = global_en && (take_sched || take_buserr || take_ext);
       wire running = (state == `DKD_CST_RUN) && !stopped_reg;
       wire want_irq_run = want_irq && running;
-      wire want_halt = halt_req[ctx] && running;
+      // a context asleep in wfi has nothing in flight, so its halt is taken like a running one
+      wire want_halt = halt_req[ctx] && ((state == `DKD_CST_RUN) || (state == `DKD_CST_WFI));
       wire hold_req = want_irq_run || want_halt;
       wire local_irq = take_sched || take_buserr;
       wire [CodeW-1:0] code = take_sched ? CodeSched
@@ -330,7 +334,7 @@ module dkd_trap (
       wire [CauseW-1:0] irq_cause = `DKD_IRQ_FLAG | {{(CauseW - CodeW) {1'b0}}, code};
 
       // vectors
-      wire [XLen-1:0] vec_base = {ctx_mtvec[XLen-1:4], 4'b0000};
+      wire [XLen-1:0] vec_base = {ctx_mtvec[XLen-1:AlignW], {AlignW{1'b0}}};
       wire vector_mode = ctx_mtvec[1:0] == 2'b01;
       wire [XLen-1:0] irq_vector = vector_mode ?
           vec_base + ({{(XLen - CodeW) {1'b0}}, code} << `DKD_VEC_SHIFT) : vec_base;
@@ -368,11 +372,11 @@ module dkd_trap (
       wire eff_wfi = s3_hit ? wb_wfi : hold_s3_reg && hold_wfi_reg;
       wire eff_fencei = s3_hit ? wb_fencei : hold_s3_reg && hold_fencei_reg;
       wire eff_csr_we = s3_hit ? wb_csr_we : hold_s3_reg && hold_csr_we_reg;
-      wire [11:0] eff_csr_addr = s3_hit ? wb_csr_addr : hold_csr_addr_reg;
+      wire [CsrNumW-1:0] eff_csr_addr = s3_hit ? wb_csr_addr : hold_csr_addr_reg;
       wire [XLen-1:0] eff_csr_wdata = s3_hit ? wb_csr_wdata : hold_csr_wdata_reg;
       wire [XLen-1:0] eff_next_pc = s3_hit ? wb_next_pc
           : hold_s3_reg ? hold_next_pc_reg : cm_pkt_pc + PktBytes;
-      wire [XLen-1:0] cm_next_pc = eff_mret ? {ctx_mepc[XLen-1:4], 4'b0000} : eff_next_pc;
+      wire [XLen-1:0] cm_next_pc = eff_mret ? {ctx_mepc[XLen-1:AlignW], {AlignW{1'b0}}} : eff_next_pc;
 
       // trap entry
       wire [CauseW-1:0] exc_cause = exc_wb ? wb_cause : ls_wb_cause[ctx*CauseW+:CauseW];
@@ -452,7 +456,7 @@ module dkd_trap (
           redirect_pc = pkt_pc + PktBytes;
         end else if (ev_commit && eff_mret) begin
           redirect_pc = cm_next_pc;
-        end else if (ev_commit) begin
+        end else if (ev_commit && eff_fencei) begin
           redirect_pc = cm_pkt_pc + PktBytes;
         end else begin
           redirect_pc = br_next_pc;
@@ -478,7 +482,7 @@ module dkd_trap (
       assign trap_req_tval[ctx*XLen+:XLen] = ev_irq ? {XLen{1'b0}} : exc_tval;
       assign trap_req_level[ctx*PrioW+:PrioW] = irq_level;
       assign csrw_req_new[ctx] = ev_commit && eff_csr_we;
-      assign csrw_req_addr[ctx*12+:12] = eff_csr_addr;
+      assign csrw_req_addr[ctx*CsrNumW+:CsrNumW] = eff_csr_addr;
       assign csrw_req_data[ctx*XLen+:XLen] = eff_csr_wdata;
       assign mret_req_new[ctx] = ev_commit && eff_mret;
 
@@ -611,12 +615,14 @@ module dkd_trap (
       end
 
       // held values, written only while their valid bit is being set
+      integer held;
+
       always @(posedge clk) begin
         if (!kill_ctx && !ev_commit) begin
-          for (entry = 0; entry < NSlot; entry = entry + 1) begin
-            if (wb_any && port_wb_we[entry]) begin
-              hold_rd_reg[entry]   <= port_wb_rd[entry*RegW+:RegW];
-              hold_data_reg[entry] <= port_wb_data[entry*XLen+:XLen];
+          for (held = 0; held < NSlot; held = held + 1) begin
+            if (wb_any && port_wb_we[held]) begin
+              hold_rd_reg[held]   <= port_wb_rd[held*RegW+:RegW];
+              hold_data_reg[held] <= port_wb_data[held*XLen+:XLen];
             end
           end
           if (done_now && wait_we_reg) begin
@@ -760,7 +766,7 @@ module dkd_trap (
     trap_irq_level = {PrioW{1'b0}};
     csr_we = 1'b0;
     csr_wctx = {CtxW{1'b0}};
-    csr_waddr = 12'd0;
+    csr_waddr = {CsrNumW{1'b0}};
     csr_wdata = {XLen{1'b0}};
     mret_valid = 1'b0;
     mret_ctx = {CtxW{1'b0}};
@@ -783,7 +789,7 @@ module dkd_trap (
       if (csrw_grant[sel]) begin
         csr_we = 1'b1;
         csr_wctx = sel[CtxW-1:0];
-        csr_waddr = csrw_pend_reg[sel] ? csrw_pend_addr_reg[sel] : csrw_req_addr[sel*12+:12];
+        csr_waddr = csrw_pend_reg[sel] ? csrw_pend_addr_reg[sel] : csrw_req_addr[sel*CsrNumW+:CsrNumW];
         csr_wdata = csrw_pend_reg[sel] ? csrw_pend_data_reg[sel] : csrw_req_data[sel*XLen+:XLen];
       end
       if (mret_grant[sel]) begin
@@ -806,17 +812,19 @@ module dkd_trap (
     end
   end
 
+  integer queued;
+
   always @(posedge clk) begin
-    for (sel = 0; sel < NCtx; sel = sel + 1) begin
-      if (trap_req_new[sel] && !trap_pend_reg[sel]) begin
-        trap_pend_cause_reg[sel] <= trap_req_cause[sel*CauseW+:CauseW];
-        trap_pend_epc_reg[sel]   <= trap_req_epc[sel*XLen+:XLen];
-        trap_pend_tval_reg[sel]  <= trap_req_tval[sel*XLen+:XLen];
-        trap_pend_level_reg[sel] <= trap_req_level[sel*PrioW+:PrioW];
+    for (queued = 0; queued < NCtx; queued = queued + 1) begin
+      if (trap_req_new[queued] && !trap_pend_reg[queued]) begin
+        trap_pend_cause_reg[queued] <= trap_req_cause[queued*CauseW+:CauseW];
+        trap_pend_epc_reg[queued]   <= trap_req_epc[queued*XLen+:XLen];
+        trap_pend_tval_reg[queued]  <= trap_req_tval[queued*XLen+:XLen];
+        trap_pend_level_reg[queued] <= trap_req_level[queued*PrioW+:PrioW];
       end
-      if (csrw_req_new[sel] && !csrw_pend_reg[sel]) begin
-        csrw_pend_addr_reg[sel] <= csrw_req_addr[sel*12+:12];
-        csrw_pend_data_reg[sel] <= csrw_req_data[sel*XLen+:XLen];
+      if (csrw_req_new[queued] && !csrw_pend_reg[queued]) begin
+        csrw_pend_addr_reg[queued] <= csrw_req_addr[queued*CsrNumW+:CsrNumW];
+        csrw_pend_data_reg[queued] <= csrw_req_data[queued*XLen+:XLen];
       end
     end
   end

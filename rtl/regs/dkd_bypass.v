@@ -41,6 +41,8 @@ module dkd_bypass #(
 
   // later matches override earlier ones, so sources are visited oldest first
   always @(*) begin
+    src = 0;
+    ctx = 0;
     op_data = op_base;
     for (op = 0; op < NOPS; op = op + 1) begin
       cur_ctx = op_ctx[op*CtxW+:CtxW];
