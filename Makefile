@@ -1,0 +1,155 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := test
+
+NPROC ?= $(shell nproc)
+BUILD := build
+TOP_F ?= rtl/dkd_top.f
+TOP ?= dkd_top
+INC := rtl/include
+TB_F := dv/tb/files.f
+TEST_LIST := dv/tests/list.txt
+CASES := dv/tests/cases
+SCRIPTS := dv/scripts
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+CROSS ?= riscv64-unknown-elf-
+
+# simulation builds, warnings are the lint target's job
+VSIM_FLAGS := --binary --timing --assert -Wno-fatal -I$(INC) -j $(NPROC) \
+	-CFLAGS -O2 --x-assign unique --x-initial unique
+
+VLINT_WAIVERS := $(wildcard dv/lint/*.vlt)
+SLANG_WAIVERS := $(shell test -f dv/lint/slang.txt && grep -v '^\#' dv/lint/slang.txt)
+
+# programs
+ASM_FLAGS := -march=rv32ima_zicsr_zifencei -mabi=ilp32 -nostdlib -nostartfiles -static \
+	-I$(CASES)/include -Wl,--no-relax -T dv/tests/link.ld
+C_FLAGS := -march=rv32im -mabi=ilp32 -O2 -nostdlib -ffreestanding -mno-relax \
+	-mcmodel=medlow -fno-pic -fno-tree-loop-distribute-patterns
+
+LIST_LINES := grep -v '^[[:space:]]*\#' $(TEST_LIST) | awk 'NF >= 2'
+IMAGES := $(sort $(shell $(LIST_LINES) | awk '$$2 != "-" {print $$2}'))
+QEMU_IMAGES := $(sort $(shell $(LIST_LINES) | awk '{for (i = 6; i <= NF; i++) if ($$i == "qemu") print $$2}'))
+HEX_FILES := $(IMAGES:%=$(BUILD)/tests/%.hex)
+QEMU_LOGS := $(QEMU_IMAGES:%=$(BUILD)/tests/%.qemu.log)
+
+UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+UNIT_BINS := $(UNITS:%=$(BUILD)/unit/%/Vtb)
+
+.PHONY: lint test elab images qemu-refs unit-bins top-bin mutants mutants-ci clean FORCE
+.SECONDARY:
+
+# lint
+
+lint:
+	@test -f $(TOP_F) || { echo "lint: $(TOP_F) is missing"; exit 1; }
+	$(VERILATOR) --lint-only -Wall -I$(INC) $(VLINT_WAIVERS) -f $(TOP_F) --top-module $(TOP)
+	$(SLANG) -I$(INC) -f $(TOP_F) --top $(TOP) -Werror $(SLANG_WAIVERS)
+	@echo "lint: $(TOP) passed verilator -Wall and slang"
+
+# elaboration checks. opt_clean first removes the unread registers that
+# yosys-slang infers for loop variables of clocked blocks
+
+ELAB_YS := read_slang -I$(INC) -f $(TOP_F) --top $(TOP); \
+	hierarchy -check -top $(TOP); \
+	proc; \
+	flatten; \
+	opt_clean; \
+	tee -o $(BUILD)/elab/stat.txt stat; \
+	check -assert -nolatches
+
+elab:
+	@test -f $(TOP_F) || { echo "elab: $(TOP_F) is missing"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_YS)'
+	@echo "elab: $(TOP) flattened to $$(awk '$$2 == "cells" {print $$1; exit}' $(BUILD)/elab/stat.txt) cells"
+	@echo "elab: checked for latches, combinational loops, undriven and multiply driven nets, none found"
+
+# simulation builds
+
+unit-bins: $(UNIT_BINS)
+
+top-bin: $(BUILD)/top/Vtb
+
+$(BUILD)/unit/%/Vtb: FORCE
+	@rm -f $@
+	@mkdir -p $(@D)
+	@echo "verilator: tb_$*"
+	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+		|| { tail -n 40 $(@D)/build.log; echo "build of tb_$* failed"; exit 1; }
+
+$(BUILD)/top/Vtb: FORCE
+	@rm -f $@
+	@mkdir -p $(@D)
+	@test -f $(TOP_F) || { echo "$(TOP_F) is missing"; exit 1; }
+	@test -f $(TB_F) || { echo "$(TB_F) is missing"; exit 1; }
+	@echo "verilator: tb_top"
+	@$(VERILATOR) $(VSIM_FLAGS) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+		|| { tail -n 40 $(@D)/build.log; echo "build of tb_top failed"; exit 1; }
+
+# program images
+
+images: $(HEX_FILES)
+
+qemu-refs: $(QEMU_LOGS)
+
+$(BUILD)/tests/%.elf: $(CASES)/%.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
+	@mkdir -p $(@D)
+	$(CROSS)gcc $(ASM_FLAGS) -o $@ $<
+
+# random programs: primary only, four contexts, and four contexts with a
+# primary that stays off the bus
+$(BUILD)/tests/rand_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* -o $@
+
+$(BUILD)/tests/randmt_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 -o $@
+
+$(BUILD)/tests/randiso_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device -o $@
+
+$(BUILD)/tests/rand%.elf: $(BUILD)/tests/rand%.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
+	$(CROSS)gcc $(ASM_FLAGS) -o $@ $<
+
+$(BUILD)/tests/%.s: $(CASES)/%.c
+	@mkdir -p $(@D)
+	$(CROSS)gcc $(C_FLAGS) -S -o $@ $<
+
+$(BUILD)/tests/%.pkt.S: $(BUILD)/tests/%.s $(SCRIPTS)/packetize.py
+	$(PYTHON) $(SCRIPTS)/packetize.py $< -o $@
+
+$(BUILD)/tests/%.elf: $(BUILD)/tests/%.pkt.S $(CASES)/include/crt0.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
+	$(CROSS)gcc $(ASM_FLAGS) -o $@ $(CASES)/include/crt0.S $<
+
+$(BUILD)/tests/%.hex: $(BUILD)/tests/%.elf $(SCRIPTS)/mkimage.py
+	$(PYTHON) $(SCRIPTS)/mkimage.py $< -o $@
+
+$(BUILD)/tests/%.qemu.log: $(BUILD)/tests/%.elf $(SCRIPTS)/qemu_log.py
+	$(PYTHON) $(SCRIPTS)/qemu_log.py trace $< -o $@
+
+# tests
+
+test:
+	-@$(MAKE) --no-print-directory -k unit-bins top-bin images qemu-refs
+	$(PYTHON) $(SCRIPTS)/run_tests.py --build $(BUILD) --list $(TEST_LIST) --jobs $(NPROC)
+
+# mutants, applied to copies under build/mutants
+
+mutants: images
+	$(PYTHON) $(SCRIPTS)/mutants.py run --all
+
+mutants-ci: images
+	$(PYTHON) $(SCRIPTS)/mutants.py run --enabled dv/mutants_enabled.txt
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

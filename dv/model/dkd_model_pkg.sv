@@ -1,0 +1,1284 @@
+package dkd_model_pkg;
+
+  localparam int NCTX = 4;
+  localparam bit [31:0] NOP = 32'h0000_0013;
+
+  // memory map
+  localparam bit [31:0] ITCM_BASE = 32'h0000_0000;
+  localparam bit [31:0] ITCM_SIZE = 32'h0001_0000;
+  localparam bit [31:0] DTCM_BASE = 32'h0002_0000;
+  localparam bit [31:0] DTCM_SIZE = 32'h0002_0000;
+  localparam bit [31:0] SYS_BASE = 32'h0004_0000;
+  localparam bit [31:0] SYS_SIZE = 32'h0001_0000;
+  localparam bit [31:0] DEV_BASE = 32'h4000_0000;
+  localparam bit [31:0] DEV_END = 32'h8000_0000;
+  localparam int ITCM_WORDS = 16384;
+  localparam int DTCM_WORDS = 32768;
+
+  typedef enum int {
+    REGION_ITCM,
+    REGION_DTCM,
+    REGION_SYS,
+    REGION_DEV,
+    REGION_NONE
+  } region_e;
+
+  // context states as seen in CTX_STATE
+  localparam int ST_FREE = 0;
+  localparam int ST_RUN = 1;
+  localparam int ST_JOIN = 2;
+  localparam int ST_WFI = 3;
+  localparam int ST_HALT = 4;
+
+  // csr numbers
+  localparam bit [11:0] CSR_MSTATUS = 12'h300;
+  localparam bit [11:0] CSR_MISA = 12'h301;
+  localparam bit [11:0] CSR_MIE = 12'h304;
+  localparam bit [11:0] CSR_MTVEC = 12'h305;
+  localparam bit [11:0] CSR_MSCRATCH = 12'h340;
+  localparam bit [11:0] CSR_MEPC = 12'h341;
+  localparam bit [11:0] CSR_MCAUSE = 12'h342;
+  localparam bit [11:0] CSR_MTVAL = 12'h343;
+  localparam bit [11:0] CSR_MIP = 12'h344;
+  localparam bit [11:0] CSR_MCYCLE = 12'hB00;
+  localparam bit [11:0] CSR_MINSTRET = 12'hB02;
+  localparam bit [11:0] CSR_MCYCLEH = 12'hB80;
+  localparam bit [11:0] CSR_MINSTRETH = 12'hB82;
+  localparam bit [11:0] CSR_CYCLE = 12'hC00;
+  localparam bit [11:0] CSR_INSTRET = 12'hC02;
+  localparam bit [11:0] CSR_CYCLEH = 12'hC80;
+  localparam bit [11:0] CSR_INSTRETH = 12'hC82;
+  localparam bit [11:0] CSR_MHARTID = 12'hF14;
+  localparam bit [11:0] CSR_PRIO = 12'h7C0;
+  localparam bit [11:0] CSR_PRIMARY = 12'h7C1;
+  localparam bit [11:0] CSR_LEVEL = 12'h7C2;
+  localparam bit [11:0] CSR_TID = 12'hFC0;
+
+  localparam bit [31:0] MSTATUS_MASK = 32'h0000_1888;
+  localparam bit [31:0] MIE_MASK = 32'h0003_0800;
+  localparam bit [31:0] MISA_VALUE = 32'h4000_1100;
+  localparam bit [31:0] SYS_ID_VALUE = 32'h444B_0100;
+  localparam bit [31:0] INTC_CFG_MASK = 32'h0000_033F;
+
+  localparam bit [1:0] PRIV_U = 2'b00;
+  localparam bit [1:0] PRIV_M = 2'b11;
+
+  // trap causes
+  localparam bit [31:0] EXC_INSN_MISALIGN = 0;
+  localparam bit [31:0] EXC_INSN_FAULT = 1;
+  localparam bit [31:0] EXC_ILLEGAL = 2;
+  localparam bit [31:0] EXC_BREAK = 3;
+  localparam bit [31:0] EXC_LOAD_MISALIGN = 4;
+  localparam bit [31:0] EXC_LOAD_FAULT = 5;
+  localparam bit [31:0] EXC_STORE_MISALIGN = 6;
+  localparam bit [31:0] EXC_STORE_FAULT = 7;
+  localparam bit [31:0] EXC_ECALL_U = 8;
+  localparam bit [31:0] EXC_ECALL_M = 11;
+  localparam int IRQ_CODE_SCHED = 80;
+  localparam int IRQ_CODE_BUSERR = 81;
+
+  // a level source counts as pending at entry if it was high this recently
+  localparam int IRQ_LEVEL_WINDOW = 32;
+
+  typedef struct packed {
+    bit [31:0] pc;
+    bit [31:0] next_pc;
+    bit trap;
+    bit irq;
+    bit [31:0] cause;
+    bit [31:0] tval;
+    bit [3:0] we;
+    bit [3:0] wfree;
+    bit [3:0][4:0] rd;
+    bit [3:0][31:0] wdata;
+    bit acc_we;
+    bit [1:0] acc;
+    bit [39:0] acc_data;
+  } retire_t;
+
+  typedef struct packed {
+    bit [31:0] addr;
+    bit [2:0] size;
+    bit [2:0] id;
+    bit [127:0] data;
+    bit [1:0] resp;
+  } dev_read_t;
+
+  typedef struct packed {
+    bit [31:0] pc;
+    bit [31:0] addr;
+    bit [2:0] size;
+    bit [31:0] data;
+  } dev_store_t;
+
+  typedef struct packed {
+    bit [31:0] pc;
+    bit [4:0] rd;
+    bit [31:0] data;
+  } div_result_t;
+
+  typedef struct packed {
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [1:0] resp;
+  } err_window_t;
+
+  // arithmetic helpers
+  function automatic bit [31:0] sat32(longint v);
+    if (v > 64'sh7FFF_FFFF) return 32'h7FFF_FFFF;
+    if (v < -64'sh8000_0000) return 32'h8000_0000;
+    return v[31:0];
+  endfunction
+
+  function automatic bit [31:0] sat16(longint v);
+    if (v > 64'sh7FFF) return 32'h0000_7FFF;
+    if (v < -64'sh8000) return 32'hFFFF_8000;
+    return v[31:0];
+  endfunction
+
+  function automatic longint sext32(bit [31:0] v);
+    return longint'(signed'(v));
+  endfunction
+
+  function automatic longint sext16(bit [15:0] v);
+    return longint'(signed'(v));
+  endfunction
+
+  function automatic longint sext40(bit [39:0] v);
+    return longint'(signed'(v));
+  endfunction
+
+  function automatic bit [31:0] round_shift32(bit [31:0] a, int s);
+    if (s == 0) return a;
+    return 32'((sext32(a) + (64'sd1 <<< (s - 1))) >>> s);
+  endfunction
+
+  function automatic bit [31:0] sat_shift_left(bit [31:0] a, int s);
+    longint v = sext32(a) <<< s;
+    if (v > 64'sh7FFF_FFFF || v < -64'sh8000_0000) return a[31] ? 32'h8000_0000 : 32'h7FFF_FFFF;
+    return v[31:0];
+  endfunction
+
+  function automatic bit [31:0] half_sat(bit [31:0] a, bit [31:0] b, bit subtract);
+    longint hi, lo;
+    bit [31:0] h, l;
+    hi = subtract ? sext16(a[31:16]) - sext16(b[31:16]) : sext16(a[31:16]) + sext16(b[31:16]);
+    lo = subtract ? sext16(a[15:0]) - sext16(b[15:0]) : sext16(a[15:0]) + sext16(b[15:0]);
+    h = sat16(hi);
+    l = sat16(lo);
+    return {h[15:0], l[15:0]};
+  endfunction
+
+  function automatic longint dual_product(bit [31:0] a, bit [31:0] b, bit uns);
+    longint p0, p1;
+    if (uns) begin
+      p0 = longint'({48'd0, a[15:0]}) * longint'({48'd0, b[15:0]});
+      p1 = longint'({48'd0, a[31:16]}) * longint'({48'd0, b[31:16]});
+    end else begin
+      p0 = sext16(a[15:0]) * sext16(b[15:0]);
+      p1 = sext16(a[31:16]) * sext16(b[31:16]);
+    end
+    return p0 + p1;
+  endfunction
+
+  function automatic bit [31:0] acc_extract(bit [39:0] acc, int s, bit half);
+    longint v = sext40(acc);
+    if (s != 0) v = (v + (64'sd1 <<< (s - 1))) >>> s;
+    return half ? sat16(v) : sat32(v);
+  endfunction
+
+  function automatic bit [31:0] mul_op(bit [2:0] funct3, bit [31:0] a, bit [31:0] b);
+    bit signed [65:0] sa, sb;
+    bit signed [131:0] p;
+    bit [31:0] q;
+    int ia, ib;
+    case (funct3)
+      3'b000, 3'b001, 3'b010, 3'b011: begin
+        sa = (funct3 == 3'b011) ? {34'd0, a} : {{34{a[31]}}, a};
+        sb = (funct3 == 3'b010 || funct3 == 3'b011) ? {34'd0, b} : {{34{b[31]}}, b};
+        p  = sa * sb;
+        return (funct3 == 3'b000) ? p[31:0] : p[63:32];
+      end
+      3'b100: begin
+        ia = signed'(a);
+        ib = signed'(b);
+        if (b == 0) return 32'hFFFF_FFFF;
+        if (a == 32'h8000_0000 && b == 32'hFFFF_FFFF) return 32'h8000_0000;
+        q = ia / ib;
+        return q;
+      end
+      3'b101: return (b == 0) ? 32'hFFFF_FFFF : a / b;
+      3'b110: begin
+        ia = signed'(a);
+        ib = signed'(b);
+        if (b == 0) return a;
+        if (a == 32'h8000_0000 && b == 32'hFFFF_FFFF) return 32'd0;
+        q = ia % ib;
+        return q;
+      end
+      default: return (b == 0) ? a : a % b;
+    endcase
+  endfunction
+
+  function automatic region_e region_of(bit [31:0] a);
+    if (a < ITCM_BASE + ITCM_SIZE) return REGION_ITCM;
+    if (a >= DTCM_BASE && a < DTCM_BASE + DTCM_SIZE) return REGION_DTCM;
+    if (a >= SYS_BASE && a < SYS_BASE + SYS_SIZE) return REGION_SYS;
+    if (a >= DEV_BASE && a < DEV_END) return REGION_DEV;
+    return REGION_NONE;
+  endfunction
+
+  function automatic bit [31:0] load_extend(bit [31:0] word, bit [1:0] offset, bit [2:0] funct3);
+    bit [31:0] v = word >> (8 * offset);
+    case (funct3)
+      3'b000: return {{24{v[7]}}, v[7:0]};
+      3'b001: return {{16{v[15]}}, v[15:0]};
+      3'b100: return {24'd0, v[7:0]};
+      3'b101: return {16'd0, v[15:0]};
+      default: return v;
+    endcase
+  endfunction
+
+  function automatic bit [3:0] load_mask(bit [1:0] offset, bit [2:0] funct3);
+    case (funct3[1:0])
+      2'b00: return 4'b0001 << offset;
+      2'b01: return 4'b0011 << offset;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  function automatic bit sys_offset_mapped(bit [15:0] offset);
+    bit [15:0] w = {offset[15:2], 2'b00};
+    if (w <= 16'h0014) return 1;
+    if (w == 16'h0100 || (w >= 16'h0108 && w <= 16'h0140)) return 1;
+    if (w >= 16'h1000 && w <= 16'h10FC) return 1;
+    if (w == 16'h1100 || w == 16'h1104) return 1;
+    if (w >= 16'h1110 && w <= 16'h111C) return 1;
+    if (w == 16'h1120 || w == 16'h1124) return 1;
+    if (w >= 16'h2000 && w < 16'h2400 && w[7:0] <= 8'h0C) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit sys_offset_writable(bit [15:0] offset);
+    bit [15:0] w = {offset[15:2], 2'b00};
+    if (w == 16'h0004 || w == 16'h0008 || w == 16'h0100) return 1;
+    if (w >= 16'h1000 && w <= 16'h10FC) return 1;
+    if (w == 16'h1100 || w == 16'h1104) return 1;
+    if (w >= 16'h1110 && w <= 16'h111C) return 1;
+    if (w >= 16'h2000 && w < 16'h2400 && (w[7:0] == 8'h00 || w[7:0] == 8'h08)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit [31:0] strobe_merge(bit [31:0] old, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] r = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) r[8*b+:8] = data[8*b+:8];
+    return r;
+  endfunction
+
+  class dkd_iss;
+
+    bit [31:0] itcm[ITCM_WORDS];
+    bit itcm_loaded[ITCM_WORDS];
+    bit [3:0] itcm_valid[ITCM_WORDS];
+    bit [31:0] dtcm[DTCM_WORDS];
+    bit [3:0] dtcm_valid[DTCM_WORDS];
+
+    // architectural state per context
+    bit [31:0] x[NCTX][32];
+    bit [39:0] acc[NCTX][4];
+    bit [31:0] pc[NCTX];
+    bit [1:0] priv[NCTX];
+    int state[NCTX];
+    bit [31:0] mstatus[NCTX];
+    bit [31:0] mie[NCTX];
+    bit [31:0] mtvec[NCTX];
+    bit [31:0] mscratch[NCTX];
+    bit [31:0] mepc[NCTX];
+    bit [31:0] mcause[NCTX];
+    bit [31:0] mtval[NCTX];
+    bit [63:0] minstret[NCTX];
+    bit [3:0] prio[NCTX];
+    bit [7:0] level[NCTX];
+    bit level_known[NCTX];
+    bit resv_valid[NCTX];
+    bit [31:0] resv_addr[NCTX];
+    bit [1:0] primary;
+
+    // system register mirror
+    bit [31:0] intc_cfg[64];
+    bit [3:0] thresh[NCTX];
+    bit [3:0] buserr;
+    bit [31:0] buserr_addr;
+    bit cnt_enable;
+
+    // interrupt source history for the entry legality check
+    bit [63:0] irq_prev;
+    bit [63:0] irq_edge_pending;
+    longint irq_last_high[64];
+    longint now;
+
+    // traffic and late results
+    err_window_t err_windows[$];
+    dev_read_t dev_reads[$];
+    dev_store_t dev_stores[NCTX][$];
+    div_result_t div_queue[NCTX][$];
+
+    // without a bus model the device region is plain memory held here
+    bit standalone = 0;
+    bit [7:0] device_bytes[bit [31:0]];
+
+    // operands of the last packet, for failure reports
+    bit [31:0] last_op[4];
+    bit [31:0] last_rs1[4];
+    bit [31:0] last_rs2[4];
+
+    // statistics
+    longint retired[NCTX];
+    longint traps[NCTX];
+    longint irqs[NCTX];
+    longint free_values;
+    longint empty_skipped;
+
+    function new();
+      foreach (itcm[i]) begin
+        itcm[i] = 32'h0;
+        itcm_loaded[i] = 0;
+        itcm_valid[i] = 4'h0;
+      end
+      foreach (dtcm[i]) dtcm[i] = 32'h0;
+      forget_dtcm();
+      reset(1'b1, 32'h0);
+    endfunction
+
+    // reset leaves both tcms alone
+    function void reset(bit boot_run, bit [31:0] boot_addr);
+      for (int c = 0; c < NCTX; c++) begin
+        foreach (x[c][r]) x[c][r] = 32'h0;
+        foreach (acc[c][a]) acc[c][a] = 40'h0;
+        pc[c] = (c == 0) ? boot_addr : 32'h0;
+        priv[c] = PRIV_M;
+        state[c] = (c == 0) ? (boot_run ? ST_RUN : ST_HALT) : ST_FREE;
+        mstatus[c] = 0;
+        mie[c] = 0;
+        mtvec[c] = 0;
+        mscratch[c] = 0;
+        mepc[c] = 0;
+        mcause[c] = 0;
+        mtval[c] = 0;
+        minstret[c] = 0;
+        prio[c] = 0;
+        level[c] = 0;
+        level_known[c] = 1;
+        resv_valid[c] = 0;
+        resv_addr[c] = 0;
+        thresh[c] = 0;
+        dev_stores[c].delete();
+        div_queue[c].delete();
+        retired[c] = 0;
+        traps[c] = 0;
+        irqs[c] = 0;
+      end
+      primary = 0;
+      foreach (intc_cfg[n]) intc_cfg[n] = 0;
+      buserr = 0;
+      buserr_addr = 0;
+      cnt_enable = 1;
+      irq_prev = 0;
+      irq_edge_pending = 0;
+      foreach (irq_last_high[n]) irq_last_high[n] = -1000;
+      dev_reads.delete();
+      free_values = 0;
+      empty_skipped = 0;
+    endfunction
+
+    // bytes of the d-tcm whose content the model knows
+    function void forget_dtcm();
+      foreach (dtcm_valid[i]) dtcm_valid[i] = 4'h0;
+    endfunction
+
+    // memory image
+    function void write_word(bit [31:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      case (region_of(addr))
+        REGION_ITCM: begin
+          itcm[addr[15:2]] = strobe_merge(itcm[addr[15:2]], data, strb);
+          itcm_valid[addr[15:2]] |= strb;
+          itcm_loaded[addr[15:2]] = (itcm_valid[addr[15:2]] == 4'hF);
+        end
+        REGION_DTCM: begin
+          dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], data, strb);
+          dtcm_valid[addr[16:2]] |= strb;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function bit [31:0] read_word(bit [31:0] addr);
+      case (region_of(addr))
+        REGION_ITCM: return itcm[addr[15:2]];
+        REGION_DTCM: return dtcm[addr[16:2]];
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    // a dma write lands in the tcm and clears every reservation on its granule
+    function void dma_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (strb == 0) return;
+      write_word(addr, data, strb);
+      for (int c = 0; c < NCTX; c++)
+        if (resv_valid[c] && resv_addr[c][31:4] == addr[31:4]) resv_valid[c] = 0;
+    endfunction
+
+    function void add_err_window(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
+      err_window_t w;
+      w.lo = lo;
+      w.hi = hi;
+      w.resp = resp;
+      err_windows.push_back(w);
+    endfunction
+
+    function bit [1:0] dev_resp(bit [31:0] addr);
+      foreach (err_windows[i]) if (addr >= err_windows[i].lo && addr <= err_windows[i].hi) return err_windows[i].resp;
+      return 2'b00;
+    endfunction
+
+    // debug and host side effects
+    function void set_pc(int c, bit [31:0] value);
+      pc[c] = {value[31:4], 4'h0};
+    endfunction
+
+    function void halt(int c);
+      state[c] = ST_HALT;
+    endfunction
+
+    function void resume(int c);
+      state[c] = ST_RUN;
+    endfunction
+
+    function void sys_write(bit [15:0] offset, bit [31:0] data, bit [3:0] strb);
+      bit [15:0] w = {offset[15:2], 2'b00};
+      bit [31:0] v;
+      if (w == 16'h0004) begin
+        if (strb[0]) primary = data[1:0];
+      end else if (w == 16'h0008) begin
+        if (strb[0]) buserr = buserr & ~data[3:0];
+      end else if (w == 16'h0100) begin
+        if (strb[0]) cnt_enable = data[0];
+      end else if (w >= 16'h1000 && w <= 16'h10FC) begin
+        v = strobe_merge(intc_cfg[w[7:2]], data, strb);
+        intc_cfg[w[7:2]] = v & INTC_CFG_MASK;
+      end else if (w == 16'h1100 || w == 16'h1104) begin
+        v = strobe_merge(32'h0, data, strb);
+        for (int n = 0; n < 32; n++)
+          if (v[n]) irq_edge_pending[(w == 16'h1104 ? 32 : 0)+n] = 0;
+      end else if (w >= 16'h1110 && w <= 16'h111C) begin
+        if (strb[0]) thresh[w[3:2]] = data[3:0];
+      end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h00) begin
+        if (strb[0] && data[0]) halt(int'(w[9:8]));
+        if (strb[0] && data[1]) resume(int'(w[9:8]));
+      end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h08) begin
+        set_pc(int'(w[9:8]), strobe_merge(pc[w[9:8]], data, strb));
+      end
+    endfunction
+
+    // value of a system register, or free = 1 when it depends on timing
+    function bit [31:0] sys_read(int c, bit [15:0] offset, output bit free);
+      bit [15:0] w = {offset[15:2], 2'b00};
+      free = 0;
+      case (w)
+        16'h0000: return SYS_ID_VALUE;
+        16'h0004: return {30'd0, primary};
+        16'h0008: return {28'd0, buserr};
+        16'h000C: return buserr_addr;
+        16'h0010: begin
+          // other contexts change state on their own time unless they were never started
+          for (int o = 0; o < NCTX; o++) if (o != c && state[o] != ST_FREE) free = 1;
+          return ST_RUN << (4 * c);
+        end
+        16'h0014: return 32'h0;
+        16'h0100: return {31'd0, cnt_enable};
+        default: ;
+      endcase
+      if (w >= 16'h1000 && w <= 16'h10FC) return intc_cfg[w[7:2]];
+      if (w >= 16'h1110 && w <= 16'h111C) return {28'd0, thresh[w[3:2]]};
+      free = 1;
+      return 32'h0;
+    endfunction
+
+    function void sample_irq(bit [63:0] src, longint cycle);
+      now = cycle;
+      for (int n = 0; n < 64; n++) begin
+        if (src[n] && !irq_prev[n]) irq_edge_pending[n] = 1;
+        if (src[n]) irq_last_high[n] = cycle;
+      end
+      irq_prev = src;
+    endfunction
+
+    // csr access rules
+    function bit csr_exists(bit [11:0] n);
+      case (n)
+        CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MSCRATCH, CSR_MEPC, CSR_MCAUSE, CSR_MTVAL, CSR_MIP,
+        CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH, CSR_CYCLE, CSR_INSTRET, CSR_CYCLEH,
+        CSR_INSTRETH, CSR_MHARTID, CSR_PRIO, CSR_PRIMARY, CSR_LEVEL, CSR_TID:
+        return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit csr_read_only(bit [11:0] n);
+      case (n)
+        CSR_MISA, CSR_MIP, CSR_CYCLE, CSR_INSTRET, CSR_CYCLEH, CSR_INSTRETH, CSR_MHARTID, CSR_TID: return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit csr_user(bit [11:0] n);
+      return n == CSR_CYCLE || n == CSR_INSTRET || n == CSR_CYCLEH || n == CSR_INSTRETH;
+    endfunction
+
+    function bit [31:0] csr_read(int c, bit [11:0] n, output bit free);
+      free = 0;
+      case (n)
+        CSR_MSTATUS: return mstatus[c] & MSTATUS_MASK;
+        CSR_MISA: return MISA_VALUE;
+        CSR_MIE: return mie[c] & MIE_MASK;
+        CSR_MTVEC: return mtvec[c];
+        CSR_MSCRATCH: return mscratch[c];
+        CSR_MEPC: return mepc[c];
+        CSR_MCAUSE: return mcause[c];
+        CSR_MTVAL: return mtval[c];
+        CSR_MINSTRET, CSR_INSTRET: return minstret[c][31:0];
+        CSR_MINSTRETH, CSR_INSTRETH: return minstret[c][63:32];
+        CSR_MHARTID: return c;
+        CSR_PRIO: return {28'd0, prio[c]};
+        CSR_PRIMARY: return {30'd0, primary};
+        CSR_LEVEL: begin
+          free = !level_known[c];
+          return {24'd0, level[c]};
+        end
+        CSR_TID: begin
+          free = (c != 0);
+          return (c == 0) ? 32'd1 : 32'd0;
+        end
+        default: begin
+          // mip and the cycle counters follow the clock, not the program
+          free = 1;
+          return 32'h0;
+        end
+      endcase
+    endfunction
+
+    function void csr_write(int c, bit [11:0] n, bit [31:0] v);
+      case (n)
+        CSR_MSTATUS: mstatus[c] = v & MSTATUS_MASK;
+        CSR_MIE: mie[c] = v & MIE_MASK;
+        CSR_MTVEC: mtvec[c] = {v[31:4], 2'b00, (v[1:0] == 2'b01) ? 2'b01 : 2'b00};
+        CSR_MSCRATCH: mscratch[c] = v;
+        CSR_MEPC: mepc[c] = {v[31:4], 4'h0};
+        CSR_MCAUSE: mcause[c] = v;
+        CSR_MTVAL: mtval[c] = v;
+        CSR_MINSTRET: minstret[c][31:0] = v;
+        CSR_MINSTRETH: minstret[c][63:32] = v;
+        CSR_PRIO: prio[c] = v[3:0];
+        CSR_PRIMARY: primary = v[1:0];
+        CSR_LEVEL: begin
+          level[c] = v[7:0];
+          level_known[c] = 1;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // legality of one operation at position k; writes tells whether it writes rd
+    function bit op_legal(int c, bit [31:0] op, int k, output bit writes);
+      bit [6:0] opcode = op[6:0];
+      bit [2:0] f3 = op[14:12];
+      bit [6:0] f7 = op[31:25];
+      bit [4:0] rd = op[11:7];
+      bit [4:0] rs1 = op[19:15];
+      bit [4:0] rs2 = op[24:20];
+      bit alu = (k == 0 || k == 1);
+      bit macpos = (k == 2);
+      bit lspos = (k == 3);
+      bit [11:0] csr;
+      writes = 0;
+      case (opcode)
+        7'h33: begin
+          writes = 1;
+          if (f7 == 7'h01) return macpos;
+          if (f7 == 7'h00) return alu;
+          if (f7 == 7'h20) return alu && (f3 == 3'b000 || f3 == 3'b101);
+          return 0;
+        end
+        7'h13: begin
+          writes = 1;
+          if (f3 == 3'b001) return alu && f7 == 7'h00;
+          if (f3 == 3'b101) return alu && (f7 == 7'h00 || f7 == 7'h20);
+          return alu;
+        end
+        7'h37, 7'h17: begin
+          writes = 1;
+          return alu;
+        end
+        7'h0B: begin
+          writes = 1;
+          if (f7 != 0) return 0;
+          if ((f3 == 3'b110 || f3 == 3'b111) && rs2 != 0) return 0;
+          return alu;
+        end
+        7'h2B: begin
+          writes = 1;
+          if (f3 != 3'b100 && f3 != 3'b101) return 0;
+          if (op[31:25] != 0) return 0;
+          return alu;
+        end
+        7'h5B: begin
+          if (f7[6:4] != 0) return 0;
+          case (f3)
+            3'b000, 3'b001: if (rd != 0) return 0;
+            3'b010: if (f7[3:2] != 0 || rd != 0 || rs1 != 0 || rs2 != 0) return 0;
+            3'b011, 3'b100: if (f7[3:2] != 0 || rd != 0 || rs2 != 0) return 0;
+            3'b101, 3'b110: begin
+              if (f7[3:2] != 0 || rs1 != 0 || rs2 != 0) return 0;
+              writes = 1;
+            end
+            default: begin
+              if (f7[3] != 0 || rs1 != 0) return 0;
+              writes = 1;
+            end
+          endcase
+          return macpos;
+        end
+        7'h03: begin
+          writes = 1;
+          if (f3 == 3'b011 || f3 == 3'b110 || f3 == 3'b111) return 0;
+          return lspos;
+        end
+        7'h23: return lspos && f3 <= 3'b010;
+        7'h63: return lspos && f3 != 3'b010 && f3 != 3'b011;
+        7'h6F: begin
+          writes = 1;
+          return lspos;
+        end
+        7'h67: begin
+          writes = 1;
+          return lspos && f3 == 3'b000;
+        end
+        7'h0F: return lspos && (f3 == 3'b000 || f3 == 3'b001);
+        7'h2F: begin
+          writes = 1;
+          if (f3 != 3'b010) return 0;
+          if (op[31:27] == 5'b00010) return lspos && rs2 == 0;
+          if (op[31:27] == 5'b00011) return lspos;
+          return 0;
+        end
+        7'h73: begin
+          if (f3 == 3'b000) begin
+            if (op == 32'h0000_0073 || op == 32'h0010_0073) return lspos;
+            if (op == 32'h3020_0073 || op == 32'h1050_0073) return lspos && priv[c] == PRIV_M;
+            return 0;
+          end
+          if (f3 == 3'b100) return 0;
+          writes = 1;
+          csr = op[31:20];
+          if (!csr_exists(csr)) return 0;
+          if (priv[c] == PRIV_U && !csr_user(csr)) return 0;
+          if (csr_read_only(csr) && csr_writes(op)) return 0;
+          return lspos;
+        end
+        7'h7B: begin
+          // thread operations are illegal in this release
+          if (f3 != 3'b011) return 0;
+          if (rd != 0 || rs2 != 0) return 0;
+          case (f7)
+            7'd0, 7'd1, 7'd2: return lspos;
+            7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0;
+            default: return 0;
+          endcase
+        end
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit csr_writes(bit [31:0] op);
+      bit [2:0] f3 = op[14:12];
+      if (f3 == 3'b001 || f3 == 3'b101) return 1;
+      return op[19:15] != 0;
+    endfunction
+
+    function bit [31:0] alu_exec(bit [31:0] op, bit [31:0] a, bit [31:0] b, bit [31:0] op_pc);
+      bit [6:0] opcode = op[6:0];
+      bit [2:0] f3 = op[14:12];
+      bit [31:0] imm_i = {{20{op[31]}}, op[31:20]};
+      bit [31:0] operand;
+      case (opcode)
+        7'h37: return {op[31:12], 12'h0};
+        7'h17: return op_pc + {op[31:12], 12'h0};
+        7'h33, 7'h13: begin
+          operand = (opcode == 7'h13) ? imm_i : b;
+          case (f3)
+            3'b000: return (opcode == 7'h33 && op[30]) ? a - operand : a + operand;
+            3'b001: return a << operand[4:0];
+            3'b010: return (signed'(a) < signed'(operand)) ? 32'd1 : 32'd0;
+            3'b011: return (a < operand) ? 32'd1 : 32'd0;
+            3'b100: return a ^ operand;
+            3'b101: return op[30] ? 32'(signed'(a) >>> operand[4:0]) : a >> operand[4:0];
+            3'b110: return a | operand;
+            default: return a & operand;
+          endcase
+        end
+        7'h0B: begin
+          case (f3)
+            3'b000: return sat32(sext32(a) + sext32(b));
+            3'b001: return sat32(sext32(a) - sext32(b));
+            3'b010: return half_sat(a, b, 1'b0);
+            3'b011: return half_sat(a, b, 1'b1);
+            3'b100: return round_shift32(a, int'(b[4:0]));
+            3'b101: return sat_shift_left(a, int'(b[4:0]));
+            3'b110: return sat16(sext32(a));
+            default: return (a == 32'h8000_0000) ? 32'h7FFF_FFFF : (a[31] ? -a : a);
+          endcase
+        end
+        default: return (f3 == 3'b100) ? round_shift32(a, int'(op[24:20])) : sat_shift_left(a, int'(op[24:20]));
+      endcase
+    endfunction
+
+    function retire_t trap_entry(int c, retire_t r, bit [31:0] cause, bit [31:0] tval);
+      r.trap = 1;
+      r.cause = cause;
+      r.tval = tval;
+      r.we = 0;
+      r.acc_we = 0;
+      mepc[c] = r.pc;
+      mcause[c] = cause;
+      mtval[c] = tval;
+      mstatus[c][7] = mstatus[c][3];
+      mstatus[c][3] = 0;
+      mstatus[c][12:11] = priv[c];
+      priv[c] = PRIV_M;
+      pc[c] = {mtvec[c][31:4], 4'h0};
+      r.next_pc = pc[c];
+      traps[c]++;
+      return r;
+    endfunction
+
+    function bit take_dev_read(bit [31:0] addr, bit [2:0] size, output bit [31:0] value, output bit [1:0] resp);
+      bit [127:0] lanes;
+      foreach (dev_reads[i]) begin
+        if (dev_reads[i].addr == addr && dev_reads[i].size == size) begin
+          lanes = dev_reads[i].data >> (8 * addr[3:0]);
+          value = lanes[31:0];
+          resp = dev_reads[i].resp;
+          dev_reads.delete(i);
+          return 1;
+        end
+      end
+      value = 0;
+      resp = 0;
+      return 0;
+    endfunction
+
+    // one packet of context c; obs supplies the values marked free
+    function retire_t step(int c, retire_t obs, output string err);
+      retire_t r;
+      bit [31:0] p;
+      bit [31:0] op[4];
+      bit [31:0] xs[32];
+      bit writes[4];
+      bit [31:0] value[4];
+      bit illegal;
+      bit is_div;
+      bit [31:0] op3, a, b, addr, target, npc, word, csr_old, csr_new;
+      bit [6:0] opc3;
+      bit [2:0] f3;
+      bit [31:0] imm_i, imm_s, imm_b, imm_j;
+      bit trap3;
+      bit [31:0] cause3, tval3;
+      bit store;
+      bit [31:0] store_addr, store_data;
+      bit [2:0] store_size;
+      bit csr_we;
+      bit [11:0] csr_num;
+      bit do_mret, do_wfi, do_lr, do_sc, sc_ok;
+      bit free;
+      bit [1:0] resp;
+      bit [2:0] lsize;
+      region_e reg_kind;
+      int mac_f3, s;
+      longint sum;
+
+      err = "";
+      r = '0;
+      for (int n = 0; n < 4096 && packet_empty(c); n++) begin
+        pc[c] += 16;
+        empty_skipped++;
+      end
+      p = pc[c];
+      r.pc = p;
+
+      if (state[c] == ST_FREE) err = $sformatf("context %0d retired a packet while free", c);
+
+      // fetch
+      if (p >= ITCM_BASE + ITCM_SIZE) return trap_entry(c, r, EXC_INSN_FAULT, p);
+      for (int k = 0; k < 4; k++) begin
+        op[k] = itcm[int'(p[15:2])+k];
+        if (!itcm_loaded[int'(p[15:2])+k]) err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
+      end
+
+      // packet legality
+      illegal = 0;
+      for (int k = 0; k < 4; k++) begin
+        writes[k] = 0;
+        if (op[k] != NOP && !op_legal(c, op[k], k, writes[k])) illegal = 1;
+        if (op[k][11:7] == 0) writes[k] = 0;
+      end
+      for (int i = 0; i < 4; i++)
+        for (int j = i + 1; j < 4; j++)
+          if (op[i] != NOP && op[j] != NOP && writes[i] && writes[j] && op[i][11:7] == op[j][11:7]) illegal = 1;
+      if (illegal) return trap_entry(c, r, EXC_ILLEGAL, 0);
+
+      xs = x[c];
+      xs[0] = 0;
+      for (int k = 0; k < 4; k++) begin
+        value[k] = 0;
+        last_op[k] = op[k];
+        last_rs1[k] = xs[op[k][19:15]];
+        last_rs2[k] = xs[op[k][24:20]];
+      end
+
+      // alu positions
+      for (int k = 0; k < 2; k++)
+        if (op[k] != NOP) value[k] = alu_exec(op[k], xs[op[k][19:15]], xs[op[k][24:20]], p + 4 * k);
+
+      // mac position
+      is_div = 0;
+      if (op[2] != NOP) begin
+        a = xs[op[2][19:15]];
+        b = xs[op[2][24:20]];
+        if (op[2][6:0] == 7'h33) begin
+          value[2] = mul_op(op[2][14:12], a, b);
+          is_div = op[2][14];
+        end else begin
+          mac_f3 = int'(op[2][14:12]);
+          r.acc = op[2][26:25];
+          case (mac_f3)
+            0, 1: begin
+              sum = dual_product(a, b, op[2][28]);
+              if (op[2][27]) sum = -sum;
+              r.acc_we = 1;
+              r.acc_data = (mac_f3 == 0) ? 40'(acc[c][r.acc] + 40'(sum)) : 40'(sum);
+            end
+            2: begin
+              r.acc_we = 1;
+              r.acc_data = 0;
+            end
+            3: begin
+              r.acc_we = 1;
+              r.acc_data = {{8{a[31]}}, a};
+            end
+            4: begin
+              r.acc_we = 1;
+              r.acc_data = {a[7:0], acc[c][r.acc][31:0]};
+            end
+            5: value[2] = acc[c][r.acc][31:0];
+            6: value[2] = {{24{acc[c][r.acc][39]}}, acc[c][r.acc][39:32]};
+            default: value[2] = acc_extract(acc[c][r.acc], int'(op[2][24:20]), op[2][27]);
+          endcase
+        end
+      end
+
+      // ls and branch position
+      op3 = op[3];
+      opc3 = op3[6:0];
+      f3 = op3[14:12];
+      a = xs[op3[19:15]];
+      b = xs[op3[24:20]];
+      imm_i = {{20{op3[31]}}, op3[31:20]};
+      imm_s = {{20{op3[31]}}, op3[31:25], op3[11:7]};
+      imm_b = {{19{op3[31]}}, op3[31], op3[7], op3[30:25], op3[11:8], 1'b0};
+      imm_j = {{11{op3[31]}}, op3[31], op3[19:12], op3[20], op3[30:21], 1'b0};
+      npc = p + 16;
+      trap3 = 0;
+      cause3 = 0;
+      tval3 = 0;
+      store = 0;
+      store_addr = 0;
+      store_data = 0;
+      store_size = 0;
+      csr_we = 0;
+      csr_num = 0;
+      csr_new = 0;
+      do_mret = 0;
+      do_wfi = 0;
+      do_lr = 0;
+      do_sc = 0;
+      sc_ok = 0;
+
+      if (op3 != NOP) begin
+        case (opc3)
+          7'h63, 7'h6F, 7'h67: begin
+            if (opc3 == 7'h6F) target = p + 12 + imm_j;
+            else if (opc3 == 7'h67) target = (a + imm_i) & ~32'h1;
+            else target = p + 12 + imm_b;
+            value[3] = p + 16;
+            if (opc3 != 7'h63 || branch_taken(f3, a, b)) begin
+              if (target[3:0] != 0) begin
+                trap3 = 1;
+                cause3 = EXC_INSN_MISALIGN;
+                tval3 = target;
+              end else npc = target;
+            end
+          end
+
+          7'h03: begin
+            addr = a + imm_i;
+            lsize = {1'b0, f3[1:0]};
+            reg_kind = region_of(addr);
+            if ((f3[1:0] == 2'b01 && addr[0]) || (f3[1:0] == 2'b10 && addr[1:0] != 0)) begin
+              trap3 = 1;
+              cause3 = EXC_LOAD_MISALIGN;
+              tval3 = addr;
+            end else begin
+              case (reg_kind)
+                REGION_DTCM: begin
+                  value[3] = load_extend(dtcm[addr[16:2]], addr[1:0], f3);
+                  if ((dtcm_valid[addr[16:2]] & load_mask(addr[1:0], f3)) != load_mask(addr[1:0], f3))
+                    err = $sformatf("load of D-TCM bytes at %08x that were never written", addr);
+                end
+                REGION_SYS: begin
+                  if (!sys_offset_mapped(addr[15:0])) begin
+                    trap3 = 1;
+                    cause3 = EXC_LOAD_FAULT;
+                    tval3 = addr;
+                  end else begin
+                    word = sys_read(c, addr[15:0], free);
+                    value[3] = load_extend(word, addr[1:0], f3);
+                    if (free) r.wfree[3] = 1;
+                  end
+                end
+                REGION_DEV: begin
+                  if (standalone) begin
+                    resp = dev_resp(addr);
+                    for (int b = 0; b < 4; b++)
+                      word[8*b+:8] = device_bytes.exists(addr + b) ? device_bytes[addr+b] : 8'h00;
+                  end else if (!take_dev_read(addr, lsize, word, resp)) begin
+                    err = $sformatf("device load of %08x retired with no AXI read of it", addr);
+                  end
+                  if (resp != 0) begin
+                    trap3 = 1;
+                    cause3 = EXC_LOAD_FAULT;
+                    tval3 = addr;
+                  end
+                  value[3] = load_extend(word, 2'b00, f3);
+                end
+                default: begin
+                  trap3 = 1;
+                  cause3 = EXC_LOAD_FAULT;
+                  tval3 = addr;
+                end
+              endcase
+            end
+          end
+
+          7'h23: begin
+            addr = a + imm_s;
+            reg_kind = region_of(addr);
+            if ((f3 == 3'b001 && addr[0]) || (f3 == 3'b010 && addr[1:0] != 0)) begin
+              trap3 = 1;
+              cause3 = EXC_STORE_MISALIGN;
+              tval3 = addr;
+            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE) begin
+              trap3 = 1;
+              cause3 = EXC_STORE_FAULT;
+              tval3 = addr;
+            end else begin
+              store = 1;
+              store_addr = addr;
+              store_size = f3;
+              store_data = b;
+            end
+          end
+
+          7'h2F: begin
+            addr = a;
+            if (op3[27]) begin
+              do_sc = 1;
+              if (addr[1:0] != 0) begin
+                trap3 = 1;
+                cause3 = EXC_STORE_MISALIGN;
+                tval3 = addr;
+              end else if (region_of(addr) != REGION_DTCM) begin
+                trap3 = 1;
+                cause3 = EXC_STORE_FAULT;
+                tval3 = addr;
+              end else begin
+                sc_ok = resv_valid[c] && resv_addr[c][31:4] == addr[31:4];
+                value[3] = sc_ok ? 32'd0 : 32'd1;
+                if (sc_ok) begin
+                  store = 1;
+                  store_addr = addr;
+                  store_size = 3'b010;
+                  store_data = b;
+                end
+              end
+            end else begin
+              do_lr = 1;
+              if (addr[1:0] != 0) begin
+                trap3 = 1;
+                cause3 = EXC_LOAD_MISALIGN;
+                tval3 = addr;
+              end else if (region_of(addr) != REGION_DTCM) begin
+                trap3 = 1;
+                cause3 = EXC_LOAD_FAULT;
+                tval3 = addr;
+              end else value[3] = dtcm[addr[16:2]];
+            end
+          end
+
+          7'h73: begin
+            if (f3 == 3'b000) begin
+              if (op3 == 32'h0000_0073) begin
+                trap3 = 1;
+                cause3 = (priv[c] == PRIV_U) ? EXC_ECALL_U : EXC_ECALL_M;
+              end else if (op3 == 32'h0010_0073) begin
+                trap3 = 1;
+                cause3 = EXC_BREAK;
+              end else if (op3 == 32'h3020_0073) begin
+                do_mret = 1;
+                npc = mepc[c];
+              end else do_wfi = 1;
+            end else begin
+              csr_num = op3[31:20];
+              csr_old = csr_read(c, csr_num, free);
+              if (free) begin
+                r.wfree[3] = 1;
+                csr_old = obs.wdata[3];
+                if (csr_num == CSR_LEVEL) begin
+                  level[c] = csr_old[7:0];
+                  level_known[c] = 1;
+                end
+              end
+              value[3] = csr_old;
+              b = f3[2] ? {27'd0, op3[19:15]} : a;
+              case (f3[1:0])
+                2'b01: csr_new = b;
+                2'b10: csr_new = csr_old | b;
+                default: csr_new = csr_old & ~b;
+              endcase
+              csr_we = csr_writes(op3);
+            end
+          end
+
+          default: ;
+        endcase
+      end
+
+      if (trap3) return trap_entry(c, r, cause3, tval3);
+
+      // commit
+      for (int k = 0; k < 4; k++) begin
+        if (op[k] == NOP || !writes[k]) continue;
+        if (k == 2 && is_div) begin
+          div_queue[c].push_back('{pc: p, rd: op[k][11:7], data: value[k]});
+          x[c][op[k][11:7]] = value[k];
+          continue;
+        end
+        r.we[k] = 1;
+        r.rd[k] = op[k][11:7];
+        if (r.wfree[k]) begin
+          if (!(k == 3 && opc3 == 7'h73)) value[k] = obs.wdata[k];
+          free_values++;
+        end
+        r.wdata[k] = value[k];
+        x[c][op[k][11:7]] = value[k];
+      end
+      r.wfree = r.wfree & r.we;
+      if (r.acc_we) acc[c][r.acc] = r.acc_data;
+
+      if (store) commit_store(c, p, store_addr, store_size, store_data);
+      if (do_lr) begin
+        resv_valid[c] = 1;
+        resv_addr[c] = addr;
+      end
+      if (do_sc) resv_valid[c] = 0;
+
+      minstret[c]++;
+      if (csr_we) csr_write(c, csr_num, csr_new);
+      if (do_mret) begin
+        priv[c] = mstatus[c][12:11];
+        mstatus[c][3] = mstatus[c][7];
+        mstatus[c][7] = 1;
+        mstatus[c][12:11] = PRIV_U;
+        level[c][3:0] = level[c][7:4];
+      end
+      if (do_wfi) state[c] = ST_WFI;
+
+      pc[c] = npc;
+      r.next_pc = npc;
+      retired[c]++;
+      return r;
+    endfunction
+
+    // a packet of four canonical nops is passed over without a retire event
+    function bit packet_empty(int c);
+      if (pc[c] >= ITCM_BASE + ITCM_SIZE) return 0;
+      for (int k = 0; k < 4; k++) if (itcm[int'(pc[c][15:2])+k] != NOP) return 0;
+      return 1;
+    endfunction
+
+    // an interrupt may be taken on an empty packet before it is passed over
+    function int skip_empty(int c, bit [31:0] seen_pc);
+      int skipped = 0;
+      while (pc[c] != seen_pc && packet_empty(c) && skipped < 4096) begin
+        pc[c] += 16;
+        skipped++;
+      end
+      if (pc[c] != seen_pc) begin
+        pc[c] -= 16 * skipped;
+        return 0;
+      end
+      empty_skipped += skipped;
+      return skipped;
+    endfunction
+
+    function bit branch_taken(bit [2:0] f3, bit [31:0] a, bit [31:0] b);
+      case (f3)
+        3'b000: return a == b;
+        3'b001: return a != b;
+        3'b100: return signed'(a) < signed'(b);
+        3'b101: return signed'(a) >= signed'(b);
+        3'b110: return a < b;
+        default: return a >= b;
+      endcase
+    endfunction
+
+    function void commit_store(int c, bit [31:0] pc_of, bit [31:0] addr, bit [2:0] size, bit [31:0] data);
+      bit [3:0] strb;
+      bit [31:0] lanes;
+      dev_store_t d;
+      strb = (size == 0) ? 4'b0001 << addr[1:0] : (size == 1) ? 4'b0011 << addr[1:0] : 4'b1111;
+      lanes = data << (8 * addr[1:0]);
+      case (region_of(addr))
+        REGION_DTCM: begin
+          dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], lanes, strb);
+          dtcm_valid[addr[16:2]] |= strb;
+          for (int o = 0; o < NCTX; o++)
+            if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
+        end
+        REGION_SYS: if (sys_offset_writable(addr[15:0])) sys_write(addr[15:0], lanes, strb);
+        REGION_DEV: begin
+          d.pc = pc_of;
+          d.addr = addr;
+          d.size = size;
+          d.data = data;
+          dev_stores[c].push_back(d);
+          if (standalone && dev_resp(addr) == 0)
+            for (int b = 0; b < 4; b++) if (strb[b]) device_bytes[{addr[31:2], 2'b00}+b] = lanes[8*b+:8];
+          if (dev_resp(addr) != 0) begin
+            buserr[c] = 1;
+            buserr_addr = addr;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // interrupt entry reported by the design; timing is its choice, legality is checked
+    function string take_irq(int c, retire_t o);
+      string err = "";
+      int code;
+      int n;
+      bit [3:0] source_prio;
+      bit [31:0] vector;
+      bit enabled;
+
+      code = int'(o.cause[6:0]);
+      if (!o.trap || o.cause[31] != 1'b1 || o.cause[30:7] != 0)
+        err = {err, $sformatf(" malformed interrupt cause %08x;", o.cause)};
+      if (o.pc != pc[c]) err = {err, $sformatf(" mepc %08x, model pc %08x;", o.pc, pc[c])};
+      if (o.we != 0 || o.acc_we) err = {err, " interrupt entry wrote registers;"};
+      if (state[c] != ST_RUN && state[c] != ST_WFI)
+        err = {err, $sformatf(" context in state %0d took an interrupt;", state[c])};
+      if (o.tval != 0) err = {err, $sformatf(" mtval %08x on interrupt, model 0;", o.tval)};
+      enabled = mstatus[c][3] || priv[c] == PRIV_U;
+      source_prio = level[c][3:0];
+
+      if (code >= 16 && code < 80) begin
+        n = code - 16;
+        source_prio = intc_cfg[n][3:0];
+        if (!mie[c][11]) err = {err, " mie.MEIE clear;"};
+        if (!intc_cfg[n][5]) err = {err, $sformatf(" source %0d not enabled;", n)};
+        if (int'(intc_cfg[n][9:8]) != c) err = {err, $sformatf(" source %0d routed to context %0d;", n, intc_cfg[n][9:8])};
+        if (intc_cfg[n][3:0] <= thresh[c]) err = {err, $sformatf(" source %0d priority not above threshold;", n)};
+        if (level_known[c] && intc_cfg[n][3:0] <= level[c][3:0])
+          err = {err, $sformatf(" source %0d priority %0d not above level %0d;", n, intc_cfg[n][3:0], level[c][3:0])};
+        if (intc_cfg[n][4]) begin
+          if (!irq_edge_pending[n]) err = {err, $sformatf(" edge source %0d not pending;", n)};
+          irq_edge_pending[n] = 0;
+        end else if (now - irq_last_high[n] > longint'(IRQ_LEVEL_WINDOW)) begin
+          err = {err, $sformatf(" level source %0d low since cycle %0d;", n, irq_last_high[n])};
+        end
+      end else if (code == IRQ_CODE_BUSERR) begin
+        if (!mie[c][17]) err = {err, " mie bus-error bit clear;"};
+        if (!buserr[c]) err = {err, " no bus write error recorded for the context;"};
+        level_known[c] = 0;
+      end else begin
+        err = {err, $sformatf(" interrupt code %0d cannot be raised in this release;", code)};
+      end
+      if (!enabled) err = {err, " interrupts disabled in M mode;"};
+
+      vector = {mtvec[c][31:4], 4'h0};
+      if (mtvec[c][1:0] == 2'b01) vector = vector + 64 * code;
+      if (o.next_pc != vector) err = {err, $sformatf(" vector %08x, model %08x;", o.next_pc, vector)};
+
+      mepc[c] = pc[c];
+      mcause[c] = {1'b1, 24'd0, 7'(code)};
+      mtval[c] = 0;
+      mstatus[c][7] = mstatus[c][3];
+      mstatus[c][3] = 0;
+      mstatus[c][12:11] = priv[c];
+      priv[c] = PRIV_M;
+      level[c] = {level[c][3:0], source_prio};
+      state[c] = ST_RUN;
+      pc[c] = vector;
+      irqs[c]++;
+      return err;
+    endfunction
+
+    function string check_div(int c, bit [4:0] rd, bit [31:0] data, output bit [31:0] pc_of);
+      div_result_t d;
+      pc_of = 0;
+      if (div_queue[c].size() == 0) return $sformatf("divide write x%0d=%08x with no divide committed", rd, data);
+      d = div_queue[c].pop_front();
+      pc_of = d.pc;
+      if (d.rd != rd || d.data != data)
+        return $sformatf("divide of packet %08x: wrote x%0d=%08x, model x%0d=%08x", d.pc, rd, data, d.rd, d.data);
+      return "";
+    endfunction
+
+    function string compare(retire_t e, retire_t o);
+      string s = "";
+      if (e.pc != o.pc) s = {s, $sformatf(" pc %08x/%08x;", o.pc, e.pc)};
+      if (e.trap != o.trap || o.irq) s = {s, $sformatf(" trap %0d/%0d;", o.trap, e.trap)};
+      if (e.trap && o.trap) begin
+        if (e.cause != o.cause) s = {s, $sformatf(" cause %0d/%0d;", o.cause, e.cause)};
+        if (e.tval != o.tval) s = {s, $sformatf(" tval %08x/%08x;", o.tval, e.tval)};
+      end
+      if (e.next_pc != o.next_pc) s = {s, $sformatf(" next_pc %08x/%08x;", o.next_pc, e.next_pc)};
+      for (int k = 0; k < 4; k++) begin
+        if (e.we[k] != o.we[k]) s = {s, $sformatf(" pos%0d we %0d/%0d;", k, o.we[k], e.we[k])};
+        else if (e.we[k]) begin
+          if (e.rd[k] != o.rd[k]) s = {s, $sformatf(" pos%0d rd x%0d/x%0d;", k, o.rd[k], e.rd[k])};
+          if (!e.wfree[k] && e.wdata[k] != o.wdata[k])
+            s = {s, $sformatf(" pos%0d x%0d=%08x/%08x (op %08x, rs1 %08x, rs2 %08x);", k, e.rd[k], o.wdata[k],
+                              e.wdata[k], last_op[k], last_rs1[k], last_rs2[k])};
+        end
+      end
+      if (e.acc_we != o.acc_we) s = {s, $sformatf(" acc_we %0d/%0d;", o.acc_we, e.acc_we)};
+      else if (e.acc_we && (e.acc != o.acc || e.acc_data != o.acc_data))
+        s = {s, $sformatf(" acc%0d=%010x/acc%0d=%010x;", o.acc, o.acc_data, e.acc, e.acc_data)};
+      return s;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,429 @@
+module dkd_model_selftest;
+
+  import dkd_model_pkg::*;
+  import dkd_asm_pkg::*;
+
+  dkd_iss iss;
+  bit [31:0] next_addr;
+  int checks;
+  int failures;
+  retire_t last;
+  string err_sink;
+
+  function automatic void expect32(string what, bit [31:0] seen, bit [31:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      failures++;
+      $display("FAIL %s: %08x, expected %08x", what, seen, expected);
+    end
+  endfunction
+
+  function automatic void expect40(string what, bit [39:0] seen, bit [39:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      failures++;
+      $display("FAIL %s: %010x, expected %010x", what, seen, expected);
+    end
+  endfunction
+
+  function automatic void expect_true(string what, bit cond);
+    checks++;
+    if (!cond) begin
+      failures++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  // place one packet at the next free address and run it on context 0
+  function automatic retire_t exec(bit [31:0] op0, bit [31:0] op1, bit [31:0] op2, bit [31:0] op3);
+    retire_t obs;
+    string err;
+    iss.write_word(next_addr, op0);
+    iss.write_word(next_addr + 4, op1);
+    iss.write_word(next_addr + 8, op2);
+    iss.write_word(next_addr + 12, op3);
+    iss.pc[0] = next_addr;
+    next_addr += 16;
+    obs = '0;
+    last = iss.step(0, obs, err);
+    if (err != "") begin
+      failures++;
+      $display("FAIL model error at %08x: %s", last.pc, err);
+    end
+    return last;
+  endfunction
+
+  function automatic void set(int r, bit [31:0] v);
+    iss.x[0][r] = v;
+  endfunction
+
+  function automatic bit [31:0] get(int r);
+    return iss.x[0][r];
+  endfunction
+
+  function automatic void expect_trap(string what, bit [31:0] cause, bit [31:0] tval);
+    expect_true({what, " traps"}, last.trap);
+    expect32({what, " cause"}, last.cause, cause);
+    expect32({what, " tval"}, last.tval, tval);
+    expect32({what, " mepc"}, iss.mepc[0], last.pc);
+    expect32({what, " vector"}, last.next_pc, {iss.mtvec[0][31:4], 4'h0});
+    expect_true({what, " writes nothing"}, last.we == 0 && !last.acc_we);
+  endfunction
+
+  initial begin
+    iss = new();
+    next_addr = 32'h100;
+    checks = 0;
+    failures = 0;
+
+    // saturating add and subtract
+    set(1, 32'h7FFF_FFFF);
+    set(2, 32'h0000_0001);
+    set(3, 32'h8000_0000);
+    set(4, 32'hFFFF_FFFF);
+    void'(exec(alu_custom(3'b000, 10, 1, 2), alu_custom(3'b000, 11, 3, 4), NOP, NOP));
+    expect32("sadd max+1", get(10), 32'h7FFF_FFFF);
+    expect32("sadd min-1", get(11), 32'h8000_0000);
+    void'(exec(alu_custom(3'b001, 10, 3, 2), alu_custom(3'b001, 11, 1, 4), NOP, NOP));
+    expect32("ssub min-1", get(10), 32'h8000_0000);
+    expect32("ssub max+1", get(11), 32'h7FFF_FFFF);
+    set(5, 32'd5);
+    set(6, 32'd7);
+    void'(exec(alu_custom(3'b001, 12, 5, 6), NOP, NOP, NOP));
+    expect32("ssub 5-7", get(12), 32'hFFFF_FFFE);
+
+    // halfword saturation
+    set(5, 32'h7FFF_8000);
+    set(6, 32'h0001_0001);
+    set(7, 32'h8000_7FFF);
+    set(8, 32'h0001_FFFF);
+    void'(exec(alu_custom(3'b010, 10, 5, 6), alu_custom(3'b011, 11, 7, 8), NOP, NOP));
+    expect32("saddh", get(10), 32'h7FFF_8001);
+    expect32("ssubh", get(11), 32'h8000_7FFF);
+
+    // rounding right shift
+    set(5, 32'hFFFF_FFFD);
+    set(6, 32'd1);
+    set(7, 32'd5);
+    set(8, 32'h0000_0021);
+    void'(exec(alu_custom(3'b100, 10, 5, 6), alu_custom(3'b100, 11, 7, 8), NOP, NOP));
+    expect32("srar -3>>1", get(10), 32'hFFFF_FFFF);
+    expect32("srar 5>>1 via rs2 bit 5", get(11), 32'd3);
+    void'(exec(alu_custom(3'b100, 10, 1, 6), alu_custom(3'b100, 11, 1, 0), NOP, NOP));
+    expect32("srar max>>1", get(10), 32'h4000_0000);
+    expect32("srar shift 0", get(11), 32'h7FFF_FFFF);
+    void'(exec(srari(10, 1, 31), srari(11, 3, 31), NOP, NOP));
+    expect32("srari max>>31", get(10), 32'd1);
+    expect32("srari min>>31", get(11), 32'hFFFF_FFFF);
+
+    // saturating left shift
+    set(5, 32'h4000_0000);
+    set(7, 32'hC000_0000);
+    void'(exec(alu_custom(3'b101, 10, 5, 6), alu_custom(3'b101, 11, 7, 6), NOP, NOP));
+    expect32("slls overflow", get(10), 32'h7FFF_FFFF);
+    expect32("slls to min", get(11), 32'h8000_0000);
+    void'(exec(alu_custom(3'b101, 10, 3, 6), sllsi(11, 4, 31), NOP, NOP));
+    expect32("slls min<<1", get(10), 32'h8000_0000);
+    expect32("sllsi -1<<31", get(11), 32'h8000_0000);
+    void'(exec(sllsi(10, 2, 30), sllsi(11, 2, 31), NOP, NOP));
+    expect32("sllsi 1<<30", get(10), 32'h4000_0000);
+    expect32("sllsi 1<<31", get(11), 32'h7FFF_FFFF);
+
+    // sat16 and abss
+    set(5, 32'h0000_8000);
+    set(7, 32'hFFFF_7FFF);
+    void'(exec(alu_custom(3'b110, 10, 5, 0), alu_custom(3'b110, 11, 7, 0), NOP, NOP));
+    expect32("sat16 +", get(10), 32'h0000_7FFF);
+    expect32("sat16 -", get(11), 32'hFFFF_8000);
+    void'(exec(alu_custom(3'b111, 10, 3, 0), alu_custom(3'b111, 11, 4, 0), NOP, NOP));
+    expect32("abss min", get(10), 32'h7FFF_FFFF);
+    expect32("abss -1", get(11), 32'd1);
+
+    // dual mac, signed
+    set(5, 32'h7FFF_8000);
+    void'(exec(NOP, NOP, mac(3'b000, 0, 0, 0, 0, 5, 5), NOP));
+    expect_true("dmac writes acc0", last.acc_we && last.acc == 0);
+    expect40("dmac signed", last.acc_data, 40'h00_7FFF_0001);
+    void'(exec(NOP, NOP, mac(3'b000, 0, 0, 0, 0, 5, 5), NOP));
+    expect40("dmac twice", iss.acc[0][0], 40'h00_FFFE_0002);
+    void'(exec(NOP, NOP, mac(3'b111, 0, 0, 0, 10, 0, 0), NOP));
+    expect32("accext sat32", get(10), 32'h7FFF_FFFF);
+    void'(exec(NOP, NOP, mac(3'b101, 0, 0, 0, 10, 0, 0), NOP));
+    expect32("accr", get(10), 32'hFFFE_0002);
+    void'(exec(NOP, NOP, mac(3'b110, 0, 0, 0, 10, 0, 0), NOP));
+    expect32("accrh", get(10), 32'h0);
+    void'(exec(NOP, NOP, mac(3'b111, 0, 0, 1, 10, 0, 0), NOP));
+    expect32("accext half", get(10), 32'h0000_7FFF);
+
+    // dual multiply, unsigned
+    void'(exec(NOP, NOP, mac(3'b001, 1, 1, 0, 0, 4, 4), NOP));
+    expect40("dmul unsigned", iss.acc[0][1], 40'h01_FFFC_0002);
+    void'(exec(NOP, NOP, mac(3'b110, 1, 0, 0, 10, 0, 0), NOP));
+    expect32("accrh unsigned", get(10), 32'd1);
+    void'(exec(NOP, NOP, mac(3'b111, 1, 0, 0, 10, 0, 1), NOP));
+    expect32("accext s1", get(10), 32'h7FFF_FFFF);
+    void'(exec(NOP, NOP, mac(3'b111, 1, 0, 0, 10, 0, 31), NOP));
+    expect32("accext s31", get(10), 32'd4);
+
+    // dual multiply, signed subtract
+    set(5, 32'h0001_0001);
+    set(6, 32'h0002_0003);
+    void'(exec(NOP, NOP, mac(3'b001, 2, 0, 1, 0, 5, 6), NOP));
+    expect40("dmul sub", iss.acc[0][2], 40'hFF_FFFF_FFFB);
+    void'(exec(NOP, NOP, mac(3'b101, 2, 0, 0, 10, 0, 0), NOP));
+    expect32("accr -5", get(10), 32'hFFFF_FFFB);
+    void'(exec(NOP, NOP, mac(3'b110, 2, 0, 0, 10, 0, 0), NOP));
+    expect32("accrh -5", get(10), 32'hFFFF_FFFF);
+    void'(exec(NOP, NOP, mac(3'b111, 2, 0, 0, 10, 0, 2), NOP));
+    expect32("accext -5 s2", get(10), 32'hFFFF_FFFF);
+    void'(exec(NOP, NOP, mac(3'b111, 2, 0, 1, 10, 0, 0), NOP));
+    expect32("accext half -5", get(10), 32'hFFFF_FFFB);
+
+    // accumulator moves and 40-bit wrap
+    void'(exec(NOP, NOP, mac(3'b011, 3, 0, 0, 0, 4, 0), NOP));
+    expect40("accw -1", iss.acc[0][3], 40'hFF_FFFF_FFFF);
+    set(5, 32'h0000_007F);
+    void'(exec(NOP, NOP, mac(3'b100, 3, 0, 0, 0, 5, 0), NOP));
+    expect40("accwh", iss.acc[0][3], 40'h7F_FFFF_FFFF);
+    set(5, 32'd1);
+    void'(exec(NOP, NOP, mac(3'b000, 3, 0, 0, 0, 5, 5), NOP));
+    expect40("dmac wrap", iss.acc[0][3], 40'h80_0000_0000);
+    void'(exec(NOP, NOP, mac(3'b110, 3, 0, 0, 10, 0, 0), NOP));
+    expect32("accrh wrapped", get(10), 32'hFFFF_FF80);
+    void'(exec(NOP, NOP, mac(3'b111, 3, 0, 0, 10, 0, 0), NOP));
+    expect32("accext wrapped", get(10), 32'h8000_0000);
+    set(5, 32'h0000_FFFF);
+    void'(exec(NOP, NOP, mac(3'b000, 0, 1, 1, 0, 5, 5), NOP));
+    expect40("dmac sub unsigned", iss.acc[0][0], 40'h00_0000_0001);
+    void'(exec(NOP, NOP, mac(3'b010, 0, 0, 0, 0, 0, 0), NOP));
+    expect40("accclr", iss.acc[0][0], 40'h0);
+
+    // rv32m
+    void'(exec(NOP, NOP, mulh(10, 3, 3), NOP));
+    expect32("mulh min*min", get(10), 32'h4000_0000);
+    void'(exec(NOP, NOP, mulhu(10, 4, 4), NOP));
+    expect32("mulhu", get(10), 32'hFFFF_FFFE);
+    void'(exec(NOP, NOP, mulhsu(10, 4, 4), NOP));
+    expect32("mulhsu", get(10), 32'hFFFF_FFFF);
+    set(5, 32'h1234_5678);
+    set(6, 32'h10);
+    void'(exec(NOP, NOP, mul(10, 5, 6), NOP));
+    expect32("mul", get(10), 32'h2345_6780);
+    expect_true("mul writes at position 2", last.we == 4'b0100 && last.rd[2] == 10);
+    void'(exec(NOP, NOP, div(12, 5, 0), NOP));
+    expect_true("div writes late", last.we == 0 && iss.div_queue[0].size() == 1);
+    expect32("div by zero", iss.div_queue[0][0].data, 32'hFFFF_FFFF);
+    iss.div_queue[0].delete();
+    void'(exec(NOP, NOP, div(12, 3, 4), NOP));
+    expect32("div overflow", iss.div_queue[0][0].data, 32'h8000_0000);
+    void'(exec(NOP, NOP, rem(13, 3, 4), NOP));
+    expect32("rem overflow", iss.div_queue[0][1].data, 32'h0);
+    iss.div_queue[0].delete();
+    set(5, 32'hFFFF_FFF9);
+    set(6, 32'd2);
+    void'(exec(NOP, NOP, div(12, 5, 6), NOP));
+    void'(exec(NOP, NOP, rem(13, 5, 6), NOP));
+    void'(exec(NOP, NOP, remu(14, 6, 0), NOP));
+    void'(exec(NOP, NOP, divu(15, 6, 0), NOP));
+    expect32("div -7/2", iss.div_queue[0][0].data, 32'hFFFF_FFFD);
+    expect32("rem -7/2", iss.div_queue[0][1].data, 32'hFFFF_FFFF);
+    expect32("remu by zero", iss.div_queue[0][2].data, 32'd2);
+    expect32("divu by zero", iss.div_queue[0][3].data, 32'hFFFF_FFFF);
+    iss.div_queue[0].delete();
+
+    // every operation reads the state before the packet
+    set(1, 32'd10);
+    set(2, 32'd20);
+    void'(exec(addi(1, 2, 1), addi(2, 1, 1), NOP, NOP));
+    expect32("read before write x1", get(1), 32'd21);
+    expect32("read before write x2", get(2), 32'd11);
+    next_addr = 32'h200;
+    void'(exec(NOP, auipc(3, 20'h1), NOP, NOP));
+    expect32("auipc at position 1", get(3), 32'h0000_1204);
+    void'(exec(NOP, NOP, NOP, jal(1, 32'h34)));
+    expect32("jal link", get(1), 32'h0000_0220);
+    expect32("jal target", last.next_pc, 32'h0000_0250);
+
+    // illegal packets
+    iss.csr_write(0, CSR_MTVEC, 32'h0000_0800);
+    iss.mstatus[0] = 32'h8;
+    set(5, 32'h5555_5555);
+    void'(exec(NOP, NOP, alu_custom(3'b000, 5, 1, 2), NOP));
+    expect_trap("sadd at position 2", EXC_ILLEGAL, 0);
+    expect32("illegal leaves x5", get(5), 32'h5555_5555);
+    expect32("trap mstatus", iss.mstatus[0], 32'h0000_1880);
+    void'(exec(addi(5, 0, 1), addi(5, 0, 2), NOP, NOP));
+    expect_trap("two writes to x5", EXC_ILLEGAL, 0);
+    void'(exec(addi(0, 0, 1), addi(0, 0, 2), NOP, NOP));
+    expect_true("two writes to x0 legal", !last.trap && last.we == 0);
+    void'(exec(r_type(7'h01, 2, 1, 3'b000, 6, 7'h0B), NOP, NOP, NOP));
+    expect_trap("custom-0 funct7", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, mac(3'b101, 0, 0, 0, 10, 1, 0), NOP));
+    expect_trap("accr with rs1", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, csrrs(6, 12'h7D0, 0)));
+    expect_trap("mpu csr", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, texit()));
+    expect_trap("texit", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, addi(0, 0, 1)));
+    expect_trap("alu operation at position 3", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, csrrw(6, CSR_MISA, 7)));
+    expect_trap("write to misa", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, csrrs(6, CSR_MISA, 0)));
+    expect32("read misa", get(6), 32'h4000_1100);
+    void'(exec(NOP, NOP, NOP, cmo(7'd3, 0)));
+    expect_trap("cmo funct7 3", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, cmo(7'd4, 0)));
+    expect_true("dcleanall", !last.trap);
+
+    // control transfer faults
+    next_addr = 32'h300;
+    set(6, 32'h66);
+    void'(exec(addi(6, 0, 9), NOP, NOP, jal(1, 32'h18)));
+    expect_trap("misaligned jal", EXC_INSN_MISALIGN, 32'h0000_0324);
+    expect32("misaligned jal leaves x6", get(6), 32'h66);
+    set(7, 32'h0000_0104);
+    void'(exec(NOP, NOP, NOP, beq(0, 7, 32'h8)));
+    expect_true("not-taken misaligned branch", !last.trap && last.next_pc == 32'h0000_0320);
+    void'(exec(NOP, NOP, NOP, jalr(1, 7, 32'hC)));
+    expect32("jalr target", last.next_pc, 32'h0000_0110);
+    iss.pc[0] = 32'h0001_0000;
+    last = iss.step(0, '0, err_sink);
+    expect_trap("fetch outside the I-TCM", EXC_INSN_FAULT, 32'h0001_0000);
+
+    // loads and stores
+    next_addr = 32'h400;
+    set(8, 32'h0002_0010);
+    set(9, 32'hA1B2_C3D4);
+    void'(exec(NOP, NOP, NOP, sw(9, 8, 0)));
+    expect32("sw to dtcm", iss.dtcm[4], 32'hA1B2_C3D4);
+    void'(exec(NOP, NOP, NOP, lh(10, 8, 2)));
+    expect32("lh", get(10), 32'hFFFF_A1B2);
+    void'(exec(NOP, NOP, NOP, sb(9, 8, 1)));
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("sb lane 1", get(10), 32'hA1B2_D4D4);
+    void'(exec(NOP, NOP, NOP, lbu(10, 8, 3)));
+    expect32("lbu", get(10), 32'h0000_00A1);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 2)));
+    expect_trap("misaligned lw", EXC_LOAD_MISALIGN, 32'h0002_0012);
+    set(8, 32'h0000_0100);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect_trap("load from the I-TCM", EXC_LOAD_FAULT, 32'h0000_0100);
+    void'(exec(NOP, NOP, NOP, sw(10, 8, 0)));
+    expect_trap("store to the I-TCM", EXC_STORE_FAULT, 32'h0000_0100);
+    void'(exec(NOP, NOP, NOP, sh(10, 8, 1)));
+    expect_trap("misaligned store before fault", EXC_STORE_MISALIGN, 32'h0000_0101);
+    set(8, 32'h8000_0000);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect_trap("load from the cacheable region", EXC_LOAD_FAULT, 32'h8000_0000);
+
+    // device and system register loads
+    set(8, 32'h4000_0104);
+    iss.dev_reads.push_back('{addr: 32'h4000_0104, size: 3'd2, id: 3'd6, data: 128'h0000_0000_CAFE_F00D_0000_0000,
+                              resp: 2'b00});
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("device load lanes", get(10), 32'hCAFE_F00D);
+    iss.dev_reads.push_back('{addr: 32'h4000_0104, size: 3'd2, id: 3'd6, data: 128'h0, resp: 2'b10});
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect_trap("device load slverr", EXC_LOAD_FAULT, 32'h4000_0104);
+    set(8, 32'h0004_0000);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("system register ID", get(10), 32'h444B_0100);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 32'h200)));
+    expect_trap("unmapped system register", EXC_LOAD_FAULT, 32'h0004_0200);
+
+    // privilege, ecall and mret
+    next_addr = 32'h500;
+    void'(exec(NOP, NOP, NOP, ecall()));
+    expect_trap("ecall from M", EXC_ECALL_M, 0);
+    iss.csr_write(0, CSR_MEPC, 32'h0000_0605);
+    expect32("mepc low bits", iss.mepc[0], 32'h0000_0600);
+    iss.mstatus[0] = 32'h80;
+    void'(exec(NOP, NOP, NOP, mret()));
+    expect32("mret target", last.next_pc, 32'h0000_0600);
+    expect_true("mret to U", iss.priv[0] == PRIV_U);
+    expect32("mret mstatus", iss.mstatus[0], 32'h0000_0088);
+    void'(exec(NOP, NOP, NOP, csrrs(6, CSR_MSTATUS, 0)));
+    expect_trap("mstatus from U", EXC_ILLEGAL, 0);
+    expect32("U trap mstatus", iss.mstatus[0], 32'h0000_0080);
+    iss.priv[0] = PRIV_U;
+    void'(exec(NOP, NOP, NOP, ecall()));
+    expect_trap("ecall from U", EXC_ECALL_U, 0);
+    iss.priv[0] = PRIV_U;
+    void'(exec(NOP, NOP, NOP, wfi()));
+    expect_trap("wfi in U", EXC_ILLEGAL, 0);
+    iss.priv[0] = PRIV_U;
+    void'(exec(NOP, NOP, NOP, csrrs(6, CSR_INSTRET, 0)));
+    expect_true("instret readable in U", !last.trap && last.we == 4'b1000);
+    iss.priv[0] = PRIV_M;
+
+    // csr write rules
+    void'(exec(NOP, NOP, NOP, csrrwi(0, CSR_MTVEC, 5'd3)));
+    expect32("mtvec mode 3 reads 0", iss.mtvec[0], 32'h0);
+    set(6, 32'h0000_100D);
+    void'(exec(NOP, NOP, NOP, csrrw(0, CSR_MTVEC, 6)));
+    expect32("mtvec bits 3:2", iss.mtvec[0], 32'h0000_1001);
+    iss.minstret[0] = 41;
+    void'(exec(NOP, NOP, NOP, csrrs(7, CSR_MINSTRET, 0)));
+    expect32("minstret before the packet", get(7), 32'd41);
+    void'(exec(NOP, NOP, NOP, csrrs(7, CSR_MINSTRET, 0)));
+    expect32("minstret counts", get(7), 32'd42);
+
+    // an empty packet is passed over and not counted
+    iss.write_word(32'h0000_0600, NOP);
+    iss.write_word(32'h0000_0604, NOP);
+    iss.write_word(32'h0000_0608, NOP);
+    iss.write_word(32'h0000_060C, NOP);
+    next_addr = 32'h0000_0610;
+    iss.minstret[0] = 7;
+    void'(exec(addi(20, 0, 7), NOP, NOP, NOP));
+    iss.pc[0] = 32'h0000_0600;
+    iss.write_word(32'h0000_0610, addi(20, 0, 9));
+    last = iss.step(0, '0, err_sink);
+    expect32("empty packet passed over", last.pc, 32'h0000_0610);
+    expect32("packet after the empty one", get(20), 32'd9);
+    expect32("empty packet not counted", iss.minstret[0][31:0], 32'd9);
+
+    // interrupt entry, vectored
+    iss.mstatus[0] = 32'h8;
+    iss.mie[0] = 32'h800;
+    iss.sys_write(16'h100C, 32'h0000_0025, 4'hF);
+    iss.sample_irq(64'h8, 100);
+    last = '0;
+    last.pc = iss.pc[0];
+    last.trap = 1;
+    last.irq = 1;
+    last.cause = 32'h8000_0013;
+    last.next_pc = 32'h0000_1000 + 64 * 19;
+    err_sink = iss.take_irq(0, last);
+    expect_true({"legal interrupt entry:", err_sink}, err_sink == "");
+    expect32("interrupt level", {24'd0, iss.level[0]}, 32'h05);
+    expect32("interrupt mcause", iss.mcause[0], 32'h8000_0013);
+    expect32("interrupt mstatus", iss.mstatus[0], 32'h0000_1880);
+    last.pc = iss.pc[0];
+    last.cause = 32'h8000_0014;
+    last.next_pc = 32'h0000_1000 + 64 * 20;
+    err_sink = iss.take_irq(0, last);
+    expect_true("entry of a disabled source is flagged", err_sink != "");
+
+    // lr and sc
+    set(8, 32'h0002_0040);
+    set(9, 32'h0000_0077);
+    void'(exec(NOP, NOP, NOP, lr_w(10, 8)));
+    void'(exec(NOP, NOP, NOP, sc_w(11, 8, 9)));
+    expect32("sc succeeds", get(11), 32'd0);
+    expect32("sc stored", iss.dtcm[16], 32'h77);
+    void'(exec(NOP, NOP, NOP, sc_w(11, 8, 9)));
+    expect32("second sc fails", get(11), 32'd1);
+    void'(exec(NOP, NOP, NOP, lr_w(10, 8)));
+    iss.dma_write(32'h0002_0048, 32'h1, 4'h1);
+    void'(exec(NOP, NOP, NOP, sc_w(11, 8, 9)));
+    expect32("sc after dma write fails", get(11), 32'd1);
+
+    $display("model self-test: %0d checks, %0d failures", checks, failures);
+    $display("%0d passed, %0d failed", checks - failures, failures);
+    if (failures != 0) $fatal(1, "model self-test failed");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,267 @@
+#!/usr/bin/env python3
+import argparse
+import random
+
+# s0 and s1 hold the d-tcm and device bases of the context, ra the link, s11
+# the loop count, t3 and t4 belong to the trap handler and t5 and t6 to the
+# test end. context c starts at address 16 * c
+POOL = ["a0", "a1", "a2", "a3", "a4", "a5", "a6", "a7", "s2", "s3", "s4", "s5",
+        "s6", "s7", "s8", "s9", "s10", "t0", "t1", "t2", "gp", "tp", "sp"]
+SOURCES = POOL + ["x0", "s0", "s1"]
+
+ALU_REG = ["add", "sub", "sll", "slt", "sltu", "xor", "srl", "sra", "or", "and",
+           "sadd", "ssub", "saddh", "ssubh", "srar", "slls"]
+ALU_IMM = ["addi", "slti", "sltiu", "xori", "ori", "andi"]
+ALU_SHIFT = ["slli", "srli", "srai", "srari", "sllsi"]
+MULDIV = ["mul", "mulh", "mulhsu", "mulhu", "div", "divu", "rem", "remu"]
+MAC = ["dmac", "dmacsub", "dmacu", "dmacsubu", "dmul", "dmulsub", "dmulu", "dmulsubu"]
+LOADS = [("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4)]
+STORES = [("sb", 1), ("sh", 2), ("sw", 4)]
+BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+DATA_BYTES = 2048
+DEVICE_BYTES = 256
+
+
+class Generator:
+    def __init__(self, rng, context, packets, device=True):
+        self.rng = rng
+        self.context = context
+        self.prefix = f"c{context}"
+        self.packets = packets
+        self.device = device
+        self.functions = []
+        self.blocks = 0
+
+    def reg(self, used=()):
+        choices = [r for r in POOL if r not in used]
+        return self.rng.choice(choices)
+
+    def src(self):
+        return self.rng.choice(SOURCES)
+
+    def alu(self, used):
+        rd = self.reg(used)
+        kind = self.rng.random()
+        if kind < 0.45:
+            return rd, f"{self.rng.choice(ALU_REG)} {rd}, {self.src()}, {self.src()}"
+        if kind < 0.70:
+            return rd, f"{self.rng.choice(ALU_IMM)} {rd}, {self.src()}, {self.rng.randint(-2048, 2047)}"
+        if kind < 0.85:
+            return rd, f"{self.rng.choice(ALU_SHIFT)} {rd}, {self.src()}, {self.rng.randint(0, 31)}"
+        if kind < 0.90:
+            return rd, f"{self.rng.choice(['sat16', 'abss'])} {rd}, {self.src()}"
+        if kind < 0.95:
+            return rd, f"lui {rd}, {self.rng.randint(0, 0xFFFFF):#x}"
+        return rd, f"auipc {rd}, {self.rng.randint(0, 0xFFFFF):#x}"
+
+    def mac(self, used):
+        kind = self.rng.random()
+        acc = f"acc{self.rng.randint(0, 3)}"
+        if kind < 0.35:
+            rd = self.reg(used)
+            return rd, f"{self.rng.choice(MULDIV)} {rd}, {self.src()}, {self.src()}"
+        if kind < 0.70:
+            return None, f"{self.rng.choice(MAC)} {acc}, {self.src()}, {self.src()}"
+        if kind < 0.75:
+            return None, f"accclr {acc}"
+        if kind < 0.82:
+            return None, f"{self.rng.choice(['accw', 'accwh'])} {acc}, {self.src()}"
+        rd = self.reg(used)
+        choice = self.rng.random()
+        if choice < 0.3:
+            return rd, f"{self.rng.choice(['accr', 'accrh'])} {rd}, {acc}"
+        return rd, f"{self.rng.choice(['accext', 'accexth'])} {rd}, {acc}, {self.rng.randint(0, 31)}"
+
+    def memory(self, used, traps):
+        kind = self.rng.random()
+        if traps and kind < 0.04:
+            return None, self.trap_op(used)
+        if kind < 0.45:
+            op, size = self.rng.choice(LOADS)
+            rd = self.reg(used)
+            if kind < 0.12 and self.device:
+                return rd, f"{op} {rd}, {self.rng.randrange(0, DEVICE_BYTES, size)}(s1)"
+            return rd, f"{op} {rd}, {self.rng.randrange(0, DATA_BYTES, size)}(s0)"
+        op, size = self.rng.choice(STORES)
+        if kind < 0.55 and self.device:
+            return None, f"{op} {self.src()}, {self.rng.randrange(0, DEVICE_BYTES, size)}(s1)"
+        return None, f"{op} {self.src()}, {self.rng.randrange(0, DATA_BYTES, size)}(s0)"
+
+    def trap_op(self, used):
+        kind = self.rng.randrange(6)
+        if kind == 0:
+            return "ecall"
+        if kind == 1:
+            return "ebreak"
+        if kind == 2:
+            return f"lw {self.reg(used)}, {self.rng.randrange(1, DATA_BYTES - 4, 2) | 1}(s0)"
+        if kind == 3:
+            return f"sh {self.src()}, {self.rng.randrange(0, DATA_BYTES - 2) | 1}(s0)"
+        if kind == 4:
+            return f"lw {self.reg(used)}, {self.rng.randrange(0, 2048, 4)}(x0)"
+        return f"sw {self.src()}, {self.rng.randrange(0, 2048, 4)}(x0)"
+
+    def packet(self, control=None, traps=True, memory=True):
+        used = set()
+        slots = ["nop"] * 4
+        for position in (0, 1):
+            if self.rng.random() < 0.7:
+                rd, slots[position] = self.alu(used)
+                used.add(rd)
+        if self.rng.random() < 0.55:
+            rd, slots[2] = self.mac(used)
+            used.add(rd)
+        if control:
+            slots[3] = control
+        elif memory and self.rng.random() < 0.6:
+            rd, slots[3] = self.memory(used, traps)
+            used.add(rd)
+        if slots == ["nop"] * 4:
+            _, slots[0] = self.alu(used)
+        return "  pkt " + ", ".join(s if s == "nop" else f'"{s}"' for s in slots)
+
+    def loop_block(self):
+        self.blocks += 1
+        label = f".L{self.prefix}loop{self.blocks}"
+        body = [f'  pkt "addi s11, x0, {self.rng.randint(2, 6)}"', f"{label}:"]
+        for _ in range(self.rng.randint(1, 4)):
+            body.append(self.packet(traps=False))
+        body.append('  pkt "addi s11, s11, -1"')
+        body.append(f'  pkt nop, nop, nop, "bne s11, x0, {label}"')
+        return body
+
+    def function(self):
+        self.blocks += 1
+        name = f"{self.prefix}_function{self.blocks}"
+        body = [f"{name}:"]
+        for _ in range(self.rng.randint(1, 5)):
+            body.append(self.packet(traps=False))
+        body.append(self.packet(control="jalr x0, 0(ra)"))
+        self.functions += body
+        return name
+
+    def illegal_packet(self):
+        self.blocks += 1
+        word = self.rng.choice(["0xFFFFFFFF", "0x0000007F", "0x0200000B"])
+        name = f"illegal_{self.prefix}_{self.blocks}"
+        return [f"  .globl {name}", f"{name}:", f'  pkt "opword {word}"']
+
+    def body(self):
+        out = []
+        count = self.packets
+        for index in range(count):
+            out.append(f".L{self.prefix}p{index}:")
+            roll = self.rng.random()
+            if roll < 0.04:
+                out += self.loop_block()
+            elif roll < 0.07:
+                out.append(self.packet(control=f"jal ra, {self.function()}"))
+            elif roll < 0.08:
+                out += self.illegal_packet()
+            elif roll < 0.20 and index + 4 < count:
+                target = f".L{self.prefix}p{index + self.rng.randint(1, 4)}"
+                branch = f"{self.rng.choice(BRANCHES)} {self.src()}, {self.src()}, {target}"
+                out.append(self.packet(control=branch))
+            else:
+                out.append(self.packet())
+        out.append(f".L{self.prefix}p{count}:")
+        return out
+
+    def program(self, last):
+        name = self.prefix
+        out = [f"{name}_main:",
+               f'  pkt "lui t3, %hi({name}_trap)", "lui s0, %hi({name}_data)"',
+               f'  pkt "addi t3, t3, %lo({name}_trap)", "addi s0, s0, %lo({name}_data)"',
+               f'  pkt "lui s1, %hi(DKD_DEV_BASE + {0x1000 * (self.context + 1):#x})", nop, nop, "csrw mtvec, t3"',
+               f'  pkt "addi s1, s1, %lo(DKD_DEV_BASE + {0x1000 * (self.context + 1):#x})"']
+        for first, second in zip(POOL[0::2], POOL[1::2] + ["x0"]):
+            a, b = self.rng.getrandbits(32), self.rng.getrandbits(32)
+            out.append(f'  pkt "lui {first}, {a >> 12:#x}", "lui {second}, {b >> 12:#x}"')
+            out.append(f'  pkt "ori {first}, {first}, {a & 0x7FF}", "ori {second}, {second}, {b & 0x7FF}"')
+        for index in range(4):
+            out.append(f'  pkt nop, nop, "accw acc{index}, {self.rng.choice(POOL)}"')
+            out.append(f'  pkt nop, nop, "accwh acc{index}, {self.rng.choice(POOL)}"')
+        out.append("")
+        out += self.body()
+        out.append("")
+        if last:
+            out += self.finish()
+        else:
+            out += [f"{name}_end:", f'  pkt nop, nop, nop, "jal x0, {name}_end"']
+        out += [""] + self.functions
+        out += ["",
+                "# every trap resumes at the next packet",
+                f"{name}_trap:",
+                '  pkt nop, nop, nop, "csrr t3, mepc"',
+                '  pkt "addi t3, t3, 16"',
+                '  pkt nop, nop, nop, "csrw mepc, t3"',
+                '  pkt nop, nop, nop, "mret"', ""]
+        return out
+
+    # the secondaries never end, so the primary gives them slots for a while
+    # with one-operation packets before it writes the test-end word
+    def finish(self):
+        name = self.prefix
+        out = []
+        if self.spin:
+            out += [f'  pkt "lui s11, {self.spin >> 12:#x}"',
+                    f'  pkt "addi s11, s11, {self.spin & 0x7FF}"',
+                    f"{name}_spin:",
+                    '  pkt "addi s11, s11, -1"',
+                    f'  pkt nop, nop, nop, "bne s11, x0, {name}_spin"']
+        out += ['  pkt "addi t6, x0, 1", "lui t5, %hi(DKD_TEST_END)"',
+                '  pkt "addi t5, t5, %lo(DKD_TEST_END)"',
+                '  pkt nop, nop, nop, "sw t6, 0(t5)"',
+                f"{name}_end:",
+                f'  pkt nop, nop, nop, "jal x0, {name}_end"']
+        return out
+
+    def data(self):
+        out = [f"{self.prefix}_data:"]
+        for _ in range(0, DATA_BYTES, 16):
+            words = ", ".join(f"{self.rng.getrandbits(32):#010x}" for _ in range(4))
+            out.append(f"  .word {words}")
+        return out
+
+
+def program(seed, contexts, packets, secondary_packets, device_primary):
+    rng = random.Random(seed)
+    generators = []
+    for context in range(contexts):
+        generator = Generator(rng, context, packets if context == 0 else secondary_packets,
+                              device=device_primary or context != 0)
+        generator.spin = 3000 if context == 0 and contexts > 1 else 0
+        generators.append(generator)
+
+    out = ['.include "dkd_pkt.inc"', "", f"# random program, seed {seed}", "",
+           '  .section .text.boot, "ax"', "  .globl _start", "_start:"]
+    for context in range(contexts):
+        out.append(f'  pkt nop, nop, nop, "jal x0, c{context}_main"')
+    out += ["", "  .text"]
+
+    # secondaries first, so that the primary ends its own code section
+    for generator in generators[1:] + generators[:1]:
+        out += generator.program(last=generator.context == 0) + [""]
+    out += ["  .data", "  .balign 16"]
+    for generator in generators:
+        out += generator.data()
+    return "\n".join(out) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--contexts", type=int, default=1, choices=(1, 2, 3, 4))
+    parser.add_argument("--packets", type=int, default=600)
+    parser.add_argument("--secondary-packets", type=int, default=300)
+    parser.add_argument("--no-primary-device", action="store_true")
+    parser.add_argument("-o", "--output", required=True)
+    args = parser.parse_args()
+    text = program(args.seed, args.contexts, args.packets, args.secondary_packets,
+                   not args.no_primary_device)
+    with open(args.output, "w") as handle:
+        handle.write(text)
+
+
+if __name__ == "__main__":
+    main()

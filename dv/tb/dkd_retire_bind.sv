@@ -1,0 +1,20 @@
+bind dkd_pipe dkd_retire_mon u_retire_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rt_valid(rt_valid),
+    .rt_pc(rt_pc),
+    .rt_next_pc(rt_next_pc),
+    .rt_trap(rt_trap),
+    .rt_cause(rt_cause),
+    .rt_tval(rt_tval),
+    .rt_we(rt_we),
+    .rt_rd(rt_rd),
+    .rt_wdata(rt_wdata),
+    .rt_acc_we(rt_acc_we),
+    .rt_acc(rt_acc),
+    .rt_acc_data(rt_acc_data),
+    .rt_irq(rt_irq),
+    .rt_div_we(rt_div_we),
+    .rt_div_rd(rt_div_rd),
+    .rt_div_data(rt_div_data)
+);

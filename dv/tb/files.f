@@ -1,0 +1,15 @@
+dv/model/dkd_asm_pkg.sv
+dv/model/dkd_model_pkg.sv
+dv/bfm/dkd_bfm_pkg.sv
+dv/tb/dkd_tb_pkg.sv
+dv/bfm/dkd_axi_mem.sv
+dv/bfm/dkd_axi_dma.sv
+dv/bfm/dkd_apb_host.sv
+dv/bfm/dkd_irq_src.sv
+dv/assert/axi_master_chk.sv
+dv/assert/axi_slave_chk.sv
+dv/assert/apb_slave_chk.sv
+dv/assert/dkd_top_chk.sv
+dv/tb/dkd_retire_mon.sv
+dv/tb/dkd_retire_bind.sv
+dv/tb/tb_top.sv
