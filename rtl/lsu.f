@@ -1,7 +1,6 @@
-rtl/common/dkd_ram_sp.v
-rtl/common/dkd_fifo.v
 rtl/lsu/dkd_lsu_align.v
 rtl/lsu/dkd_stbuf.v
 rtl/lsu/dkd_dtcm.v
 rtl/lsu/dkd_lsu_wait.v
+rtl/lsu/dkd_lsu_io.v
 rtl/lsu/dkd_lsu.v

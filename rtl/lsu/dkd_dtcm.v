@@ -22,11 +22,11 @@ module dkd_dtcm (
     output wire [            31:0] rl_rdata,
 
     // store drain, one port per context
-    input  wire [                   `DKD_NCTX-1:0] wr_valid,
+    input  wire [                 `DKD_NCTX-1:0] wr_valid,
     input  wire [`DKD_NCTX*(`DKD_DTCM_AW-2)-1:0] wr_addr,
-    input  wire [                `DKD_NCTX*32-1:0] wr_data,
-    input  wire [                 `DKD_NCTX*4-1:0] wr_strb,
-    output reg  [                   `DKD_NCTX-1:0] wr_done,
+    input  wire [              `DKD_NCTX*32-1:0] wr_data,
+    input  wire [               `DKD_NCTX*4-1:0] wr_strb,
+    output reg  [                 `DKD_NCTX-1:0] wr_done,
 
     // dma port
     input  wire                    dtcm_dma_req,
@@ -114,11 +114,11 @@ module dkd_dtcm (
   endgenerate
 
   // request decode
-  wire [ BankW-1:0] ld_bank = ld_addr[BankW+1:2];
+  wire [BankW-1:0] ld_bank = ld_addr[BankW+1:2];
   wire [IndexW-1:0] ld_index = ld_addr[`DKD_DTCM_AW-1:BankW+2];
-  wire [ BankW-1:0] rl_bank = rl_addr[BankW+1:2];
+  wire [BankW-1:0] rl_bank = rl_addr[BankW+1:2];
   wire [IndexW-1:0] rl_index = rl_addr[`DKD_DTCM_AW-1:BankW+2];
-  wire [ BankW-1:0] dma_bank = dtcm_dma_addr[BankW+1:2];
+  wire [BankW-1:0] dma_bank = dtcm_dma_addr[BankW+1:2];
   wire [IndexW-1:0] dma_index = dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
 
   wire [Ctx-1:0] primary_mask = primary_valid ? ({{(Ctx - 1) {1'b0}}, 1'b1} << primary_ctx) : {Ctx{1'b0}};
@@ -142,19 +142,29 @@ module dkd_dtcm (
       wr_bank[c*BankW+:BankW] = wr_addr[c*WordW+:BankW];
       wr_index[c*IndexW+:IndexW] = wr_addr[c*WordW+BankW+:IndexW];
       wr_write_phase[c] = (wr_strb[c*4+:4] == FullStrb) | wr_have_reg[c] | wr_rdpend_reg[c];
+      // a write right after its read merges the ram output directly, which is
+      // the longest path of the unit
       wr_merged[c*DataW+:DataW] = merge_bytes(
-          wr_rdpend_reg[c] ? bank_word[wr_bank[c*BankW+:BankW]*DataW+:DataW] :
+        wr_rdpend_reg[c] ? bank_word[wr_bank[c*BankW+:BankW]*DataW+:DataW] :
                              wr_word_reg[c*DataW+:DataW],
-          wr_data[c*DataW+:DataW], wr_strb[c*4+:4]);
+        wr_data[c*DataW+:DataW],
+        wr_strb[c*4+:4]
+      );
     end
   end
 
   wire dma_write_phase = dtcm_dma_we & ((dtcm_dma_wstrb == FullStrb) | dma_have_reg | dma_rdpend_reg);
   wire [DataW-1:0] dma_merged = merge_bytes(
-      dma_rdpend_reg ? bank_word[dma_bank*DataW+:DataW] : dma_word_reg, dtcm_dma_wdata, dtcm_dma_wstrb);
+      dma_rdpend_reg ? bank_word[dma_bank*DataW+:DataW] : dma_word_reg,
+      dtcm_dma_wdata,
+      dtcm_dma_wstrb
+  );
 
   // bank arbitration
+  // requests are masked in reset because the requesters' registers are unknown
+  // until the first clock edge, and a stray write would corrupt the ram
   reg [Banks-1:0] dma_turn_reg;
+  reg [Banks-1:0] drain_turn_reg;
   reg [Banks*CtxW-1:0] rr_ptr_reg;
 
   reg [Banks-1:0] grant_ld;
@@ -167,22 +177,29 @@ module dkd_dtcm (
   reg bank_ld_req;
   reg bank_rl_req;
   reg bank_dma_req;
+  reg sec_req;
+  reg sec_load_req;
+  reg [Banks-1:0] drain_contend;
   integer k;
 
   always @* begin
-    grant_ld  = {Banks{1'b0}};
-    grant_rl  = {Banks{1'b0}};
+    grant_ld = {Banks{1'b0}};
+    grant_rl = {Banks{1'b0}};
     grant_dma = {Banks{1'b0}};
-    grant_wr  = {(Banks * Ctx) {1'b0}};
-    contend   = {Banks{1'b0}};
+    grant_wr = {(Banks * Ctx) {1'b0}};
+    contend = {Banks{1'b0}};
+    drain_contend = {Banks{1'b0}};
     for (k = 0; k < Banks; k = k + 1) begin
       for (c = 0; c < Ctx; c = c + 1) begin
-        bank_wr_req[c] = wr_valid[c] & (wr_bank[c*BankW+:BankW] == k[BankW-1:0]);
+        bank_wr_req[c] = rst_n & wr_valid[c] & (wr_bank[c*BankW+:BankW] == k[BankW-1:0]);
       end
-      sec_wr_req   = bank_wr_req & ~primary_mask;
-      bank_ld_req  = ld_valid & (ld_bank == k[BankW-1:0]);
-      bank_rl_req  = rl_valid & (rl_bank == k[BankW-1:0]);
-      bank_dma_req = dtcm_dma_req & (dma_bank == k[BankW-1:0]);
+      sec_wr_req = bank_wr_req & ~primary_mask;
+      bank_ld_req = rst_n & ld_valid & (ld_bank == k[BankW-1:0]);
+      bank_rl_req = rst_n & rl_valid & (rl_bank == k[BankW-1:0]);
+      bank_dma_req = rst_n & dtcm_dma_req & (dma_bank == k[BankW-1:0]);
+      // the primary's requests win first, so sec_req counts only secondaries
+      sec_load_req = bank_rl_req | bank_ld_req;
+      sec_req = sec_load_req | (sec_wr_req != {Ctx{1'b0}});
 
       if (bank_ld_req && ld_primary) begin
         grant_ld[k] = 1'b1;
@@ -190,16 +207,21 @@ module dkd_dtcm (
         grant_rl[k] = 1'b1;
       end else if ((bank_wr_req & primary_mask) != {Ctx{1'b0}}) begin
         grant_wr[k*Ctx+:Ctx] = bank_wr_req & primary_mask;
-      end else if (bank_rl_req) begin
-        grant_rl[k] = 1'b1;
-      end else if (bank_ld_req) begin
-        grant_ld[k] = 1'b1;
-      end else if (bank_dma_req && (dma_turn_reg[k] || sec_wr_req == {Ctx{1'b0}})) begin
+      end else if (bank_dma_req && (dma_turn_reg[k] || !sec_req)) begin
         grant_dma[k] = 1'b1;
-        contend[k]   = (sec_wr_req != {Ctx{1'b0}});
-      end else if (sec_wr_req != {Ctx{1'b0}}) begin
+        contend[k]   = sec_req;
+      end else if (sec_wr_req != {Ctx{1'b0}} && (drain_turn_reg[k] || !sec_load_req)) begin
         grant_wr[k*Ctx+:Ctx] = round_robin(sec_wr_req, rr_ptr_reg[k*CtxW+:CtxW]);
         contend[k] = bank_dma_req;
+        drain_contend[k] = sec_load_req;
+      end else if (bank_rl_req) begin
+        grant_rl[k] = 1'b1;
+        contend[k] = bank_dma_req;
+        drain_contend[k] = (sec_wr_req != {Ctx{1'b0}});
+      end else if (bank_ld_req) begin
+        grant_ld[k] = 1'b1;
+        contend[k] = bank_dma_req;
+        drain_contend[k] = (sec_wr_req != {Ctx{1'b0}});
       end
     end
   end
@@ -256,8 +278,8 @@ module dkd_dtcm (
   assign rl_gnt = grant_rl[rl_bank];
 
   // read-modify-write tracking
-  // A word read for a merge is kept while higher-priority accesses take the
-  // bank, and dropped when another writer stores to the same word.
+  // a word read for a merge is kept while higher-priority accesses take the
+  // bank, and dropped when another writer stores to the same word
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_have_reg <= {Ctx{1'b0}};
@@ -295,15 +317,20 @@ module dkd_dtcm (
     end
   end
 
-  // fairness between dma and secondary drains
+  // dma and the secondaries take turns on a bank they both want, and so do
+  // secondary drains and secondary loads
   always @(posedge clk) begin
     if (!rst_n) begin
       dma_turn_reg <= {Banks{1'b1}};
-      rr_ptr_reg   <= {(Banks * CtxW) {1'b0}};
+      drain_turn_reg <= {Banks{1'b0}};
+      rr_ptr_reg <= {(Banks * CtxW) {1'b0}};
     end else begin
       for (k = 0; k < Banks; k = k + 1) begin
         if (contend[k]) begin
           dma_turn_reg[k] <= ~grant_dma[k];
+        end
+        if (drain_contend[k]) begin
+          drain_turn_reg[k] <= (grant_wr[k*Ctx+:Ctx] == {Ctx{1'b0}});
         end
         for (c = 0; c < Ctx; c = c + 1) begin
           if (grant_wr[k*Ctx+c] && !primary_mask[c]) begin

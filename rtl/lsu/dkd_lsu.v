@@ -19,22 +19,22 @@ module dkd_lsu (
     input wire                  ls_primary,
 
     // ex2 response
-    output wire                   ls_ex2_valid,
-    output wire                   ls_ex2_done,
-    output wire [           31:0] ls_ex2_rdata,
-    output wire                   ls_ex2_wait,
-    output wire                   ls_ex2_fault,
+    output wire                    ls_ex2_valid,
+    output wire                    ls_ex2_done,
+    output wire [            31:0] ls_ex2_rdata,
+    output wire                    ls_ex2_wait,
+    output wire                    ls_ex2_fault,
     output wire [`DKD_CAUSE_W-1:0] ls_ex2_cause,
-    output wire [           31:0] ls_ex2_tval,
+    output wire [            31:0] ls_ex2_tval,
 
     // completion at wb
-    output wire [                `DKD_NCTX-1:0] ls_wb_done,
-    output wire [             `DKD_NCTX*32-1:0] ls_wb_rdata,
-    output wire [                `DKD_NCTX-1:0] ls_wb_fault,
+    output wire [             `DKD_NCTX-1:0] ls_wb_done,
+    output wire [          `DKD_NCTX*32-1:0] ls_wb_rdata,
+    output wire [             `DKD_NCTX-1:0] ls_wb_fault,
     output wire [`DKD_NCTX*`DKD_CAUSE_W-1:0] ls_wb_cause,
-    output wire [             `DKD_NCTX*32-1:0] ls_wb_tval,
-    output wire [                `DKD_NCTX-1:0] ls_wb_irrevocable,
-    input  wire [                `DKD_NCTX-1:0] ls_wb_go,
+    output wire [          `DKD_NCTX*32-1:0] ls_wb_tval,
+    output wire [             `DKD_NCTX-1:0] ls_wb_irrevocable,
+    input  wire [             `DKD_NCTX-1:0] ls_wb_go,
 
     // commit and flush
     input wire [           `DKD_NCTX-1:0] cm_valid,
@@ -107,9 +107,6 @@ module dkd_lsu (
   localparam integer TcmAw = `DKD_DTCM_AW;
   localparam integer WordW = TcmAw - 2;
   localparam integer GranW = TcmAw - 4;
-  localparam integer DevWrMax = 4;
-  localparam integer DevCntW = 3;
-  localparam integer ErrFifoW = CtxW + 32;
 
   // region codes, bit 1 marks the device-like regions
   localparam [1:0] RegionTcm = 2'b00;
@@ -225,7 +222,9 @@ module dkd_lsu (
   wire [31:0] ex1_lanes = (ex1_size == SizeWord) ? ls_wdata :
                           (ex1_size == SizeHalf) ? {2{ls_wdata[15:0]}} : {4{ls_wdata[7:0]}};
 
-  wire ex1_kill = fl_kill_all[ls_ctx] | (fl_kill_young[ls_ctx] & younger(ls_seq, fl_seq[ls_ctx*SeqW+:SeqW]));
+  wire ex1_kill = fl_kill_all[ls_ctx] | (fl_kill_young[ls_ctx] & younger(
+      ls_seq, fl_seq[ls_ctx*SeqW+:SeqW]
+  ));
 
   wire ld_valid = ls_valid & ex1_load & ~ex1_misalign & (ex1_region == RegionTcm);
   wire ld_gnt;
@@ -286,8 +285,9 @@ module dkd_lsu (
       ex2_misalign_reg ? (ex2_load_side ? `DKD_EXC_LOAD_MISALIGN : `DKD_EXC_STORE_MISALIGN) :
                          (ex2_load_side ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT);
 
-  wire ex2_kill = fl_kill_all[ex2_ctx_reg] |
-      (fl_kill_young[ex2_ctx_reg] & younger(ex2_seq_reg, fl_seq[ex2_ctx_reg*SeqW+:SeqW]));
+  wire ex2_kill = fl_kill_all[ex2_ctx_reg] | (fl_kill_young[ex2_ctx_reg] & younger(
+      ex2_seq_reg, fl_seq[ex2_ctx_reg*SeqW+:SeqW]
+  ));
 
   // store buffer lookup for the ex2 load
   wire [Ctx-1:0] fwd_hit;
@@ -297,7 +297,7 @@ module dkd_lsu (
   wire ex2_fwd_full = fwd_full[ex2_ctx_reg];
   wire [31:0] ex2_fwd_data = fwd_data[ex2_ctx_reg*32+:32];
 
-  // LR always reads the bank so that its reservation starts at the read
+  // lr always reads the bank so that its reservation starts at the read
   wire ex2_tcm_load = ex2_valid_reg & ex2_load & ex2_in_tcm & ~ex2_fault;
   wire ex2_forward = ex2_fwd_hit & ex2_fwd_full & ~ex2_lr;
   wire ex2_from_ram = ~ex2_fwd_hit & ex2_gnt_reg;
@@ -317,12 +317,12 @@ module dkd_lsu (
   );
 
   assign ls_ex2_valid = ex2_valid_reg;
-  assign ls_ex2_done = ex2_load_done | ex2_store_done | (ex2_valid_reg & ex2_cmo_reg);
-  assign ls_ex2_wait = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait;
+  assign ls_ex2_done  = ex2_load_done | ex2_store_done | (ex2_valid_reg & ex2_cmo_reg);
+  assign ls_ex2_wait  = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait;
   assign ls_ex2_rdata = ex2_load_done ? ex2_load_data : 32'd0;
   assign ls_ex2_fault = ex2_fault;
   assign ls_ex2_cause = ex2_fault ? ex2_cause : {CauseW{1'b0}};
-  assign ls_ex2_tval = ex2_fault ? ex2_addr_reg : 32'd0;
+  assign ls_ex2_tval  = ex2_fault ? ex2_addr_reg : 32'd0;
 
   wire ex2_push = ex2_store_done & ~ex2_kill;
   wire ex2_start = ls_ex2_wait & ~ex2_kill;
@@ -338,6 +338,7 @@ module dkd_lsu (
   wire [Ctx-1:0] sb_overlap;
   wire [Ctx-1:0] sb_cm_any;
   wire [Ctx-1:0] sb_cm_io;
+  wire [Ctx*3-1:0] stbuf_free;
 
   wire [Ctx*`DKD_OP_W-1:0] wait_op;
   wire [Ctx*32-1:0] wait_addr;
@@ -360,7 +361,7 @@ module dkd_lsu (
   wire [Ctx-1:0] io_err;
   wire [Ctx-1:0] wr_done;
   wire [Ctx-1:0] resv_ok;
-  reg [Ctx*DevCntW-1:0] dev_cnt_reg;
+  wire [Ctx-1:0] io_pop;
 
   genvar c;
   generate
@@ -395,7 +396,7 @@ module dkd_lsu (
           .wait_addr    (wait_addr[c*32+2+:WordW]),
           .wait_strb    (wait_strb[c*4+:4]),
           .wait_overlap (sb_overlap[c]),
-          .free_cnt     (sb_free_cnt[c*3+:3]),
+          .free_cnt     (stbuf_free[c*3+:3]),
           .empty        (sb_empty[c]),
           .cm_any       (sb_cm_any[c]),
           .cm_io        (sb_cm_io[c])
@@ -446,14 +447,19 @@ module dkd_lsu (
           .irrevocable  (ls_wb_irrevocable[c])
       );
 
+      // the store in ex2 takes its entry at the end of this cycle, and issue
+      // counts only the stores still in rd and ex1
+      wire ex2_store_here = ex2_valid_reg && ex2_store && !ex2_fault && (ex2_ctx_reg == c);
+      wire [2:0] free_here = stbuf_free[c*3+:3];
+      assign sb_free_cnt[c*3+:3] = (ex2_store_here && (free_here != 3'd0)) ? free_here - 3'd1 : free_here;
+
       assign ls_wb_fault[c] = wait_fault[c];
       assign ls_wb_cause[c*CauseW+:CauseW] = wait_fault[c] ? `DKD_EXC_LOAD_FAULT : {CauseW{1'b0}};
       assign ls_wb_tval[c*32+:32] = wait_fault[c] ? wait_addr[c*32+:32] : 32'd0;
-      assign dev_wr_idle[c] = (dev_cnt_reg[c*DevCntW+:DevCntW] == {DevCntW{1'b0}});
     end
   endgenerate
 
-  // d-tcm drain ports, SC.W borrows its own context's port
+  // d-tcm drain ports, sc borrows its own context's port
   reg [Ctx-1:0] wr_valid;
   reg [Ctx*WordW-1:0] wr_addr;
   reg [Ctx*32-1:0] wr_data;
@@ -584,11 +590,7 @@ module dkd_lsu (
     end
   endgenerate
 
-  // device read port
-  reg dr_busy_reg;
-  reg [CtxW-1:0] dr_owner_reg;
-  reg dr_primary_reg;
-  reg [CtxW-1:0] dr_ptr_reg;
+  // device-like requests
   reg [Ctx-1:0] dev_rd_req;
   reg [Ctx-1:0] sys_rd_req;
   reg [Ctx-1:0] sys_wr_req;
@@ -603,180 +605,62 @@ module dkd_lsu (
     end
   end
 
-  wire [Ctx-1:0] dr_pick = dr_busy_reg ? {Ctx{1'b0}} : pick(dev_rd_req, primary_mask, dr_ptr_reg);
-  wire dr_hs = dr_busy_reg & dr_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dr_busy_reg <= 1'b0;
-      dr_owner_reg <= {CtxW{1'b0}};
-      dr_primary_reg <= 1'b0;
-      dr_ptr_reg <= {CtxW{1'b0}};
-    end else if (dr_pick != {Ctx{1'b0}}) begin
-      dr_busy_reg <= 1'b1;
-      dr_owner_reg <= encode(dr_pick);
-      dr_primary_reg <= |(dr_pick & primary_mask);
-      dr_ptr_reg <= encode(dr_pick) + 1'b1;
-    end else if (dr_hs) begin
-      dr_busy_reg <= 1'b0;
-    end
-  end
-
-  assign dr_valid = dr_busy_reg;
-  assign dr_ctx = dr_owner_reg;
-  assign dr_primary = dr_primary_reg;
-  assign dr_addr = wait_addr[dr_owner_reg*32+:32];
-  assign dr_size = (wait_op[dr_owner_reg*`DKD_OP_W+:`DKD_OP_W] == `DKD_LSU_LR) ? SizeWord :
-                   wait_op[dr_owner_reg*`DKD_OP_W+:2];
-
-  // system register port, one access at a time
-  reg sr_busy_reg;
-  reg sr_rdwait_reg;
-  reg sr_write_reg;
-  reg [CtxW-1:0] sr_owner_reg;
-  reg [CtxW-1:0] sr_ptr_reg;
-
-  wire sr_free = ~sr_busy_reg & ~sr_rdwait_reg;
-  wire [Ctx-1:0] sr_pick = sr_free ? pick(sys_wr_req | sys_rd_req, primary_mask, sr_ptr_reg) : {Ctx{1'b0}};
-  wire sr_pick_write = |(sr_pick & sys_wr_req);
-  wire sr_hs = sr_busy_reg & sr_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sr_busy_reg <= 1'b0;
-      sr_rdwait_reg <= 1'b0;
-      sr_write_reg <= 1'b0;
-      sr_owner_reg <= {CtxW{1'b0}};
-      sr_ptr_reg <= {CtxW{1'b0}};
-    end else begin
-      if (sr_pick != {Ctx{1'b0}}) begin
-        sr_busy_reg  <= 1'b1;
-        sr_write_reg <= sr_pick_write;
-        sr_owner_reg <= encode(sr_pick);
-        sr_ptr_reg   <= encode(sr_pick) + 1'b1;
-      end else if (sr_hs) begin
-        sr_busy_reg <= 1'b0;
-      end
-      if (sr_hs && !sr_write_reg) begin
-        sr_rdwait_reg <= 1'b1;
-      end else if (sr_rvalid) begin
-        sr_rdwait_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign sr_valid = sr_busy_reg;
-  assign sr_write = sr_write_reg;
-  assign sr_addr = sr_write_reg ? head_addr[sr_owner_reg*32+:`DKD_SYS_AW] :
-                                  wait_addr[sr_owner_reg*32+:`DKD_SYS_AW];
-  assign sr_wdata = head_data[sr_owner_reg*32+:32];
-  assign sr_strb = sr_write_reg ? head_strb[sr_owner_reg*4+:4] : 4'd0;
-
-  // device write port
-  reg dw_busy_reg;
-  reg [CtxW-1:0] dw_owner_reg;
-  reg [CtxW-1:0] dw_ptr_reg;
-  wire err_fifo_ready;
-  wire err_fifo_valid;
-  wire [ErrFifoW-1:0] err_fifo_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy is covered by the fifo checker
-  wire [2:0] err_fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [Ctx-1:0] dw_pick = (dw_busy_reg | ~err_fifo_ready) ? {Ctx{1'b0}} :
-                            pick(dev_wr_req, primary_mask, dw_ptr_reg);
-  wire dw_hs = dw_busy_reg & dw_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dw_busy_reg  <= 1'b0;
-      dw_owner_reg <= {CtxW{1'b0}};
-      dw_ptr_reg   <= {CtxW{1'b0}};
-    end else if (dw_pick != {Ctx{1'b0}}) begin
-      dw_busy_reg  <= 1'b1;
-      dw_owner_reg <= encode(dw_pick);
-      dw_ptr_reg   <= encode(dw_pick) + 1'b1;
-    end else if (dw_hs) begin
-      dw_busy_reg <= 1'b0;
-    end
-  end
-
-  assign dw_valid = dw_busy_reg;
-  assign dw_ctx   = dw_owner_reg;
-  assign dw_addr  = head_addr[dw_owner_reg*32+:32];
-  assign dw_size  = head_size[dw_owner_reg*2+:2];
-  assign dw_data  = head_data[dw_owner_reg*32+:32];
-  assign dw_strb  = head_strb[dw_owner_reg*4+:4];
-
-  // write responses come back in order on one id, so a fifo of the
-  // outstanding addresses names the failed write
-  dkd_fifo #(
-      .WIDTH  (ErrFifoW),
-      .DEPTH  (DevWrMax),
-      .COUNT_W(3)
-  ) u_err_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dw_hs),
-      .in_ready (err_fifo_ready),
-      .in_data  ({dw_ctx, dw_addr}),
-      .out_valid(err_fifo_valid),
-      .out_ready(dwr_valid),
-      .out_data (err_fifo_data),
-      .count    (err_fifo_count)
+  dkd_lsu_io u_io (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .primary_ctx  (primary_ctx),
+      .primary_valid(primary_valid),
+      .dev_rd_req   (dev_rd_req),
+      .sys_rd_req   (sys_rd_req),
+      .dev_wr_req   (dev_wr_req),
+      .sys_wr_req   (sys_wr_req),
+      .wait_addr    (wait_addr),
+      .wait_op      (wait_op),
+      .head_addr    (head_addr),
+      .head_data    (head_data),
+      .head_strb    (head_strb),
+      .head_size    (head_size),
+      .io_pick      (io_pick),
+      .io_accept    (io_accept),
+      .io_resp      (io_resp),
+      .io_rdata     (io_rdata),
+      .io_err       (io_err),
+      .io_pop       (io_pop),
+      .dev_wr_idle  (dev_wr_idle),
+      .dr_valid     (dr_valid),
+      .dr_ready     (dr_ready),
+      .dr_ctx       (dr_ctx),
+      .dr_primary   (dr_primary),
+      .dr_addr      (dr_addr),
+      .dr_size      (dr_size),
+      .drr_valid    (drr_valid),
+      .drr_ctx      (drr_ctx),
+      .drr_data     (drr_data),
+      .drr_err      (drr_err),
+      .dw_valid     (dw_valid),
+      .dw_ready     (dw_ready),
+      .dw_ctx       (dw_ctx),
+      .dw_addr      (dw_addr),
+      .dw_size      (dw_size),
+      .dw_data      (dw_data),
+      .dw_strb      (dw_strb),
+      .dwr_valid    (dwr_valid),
+      .dwr_ctx      (dwr_ctx),
+      .dwr_err      (dwr_err),
+      .sr_valid     (sr_valid),
+      .sr_ready     (sr_ready),
+      .sr_write     (sr_write),
+      .sr_addr      (sr_addr),
+      .sr_wdata     (sr_wdata),
+      .sr_strb      (sr_strb),
+      .sr_rvalid    (sr_rvalid),
+      .sr_rdata     (sr_rdata),
+      .sr_err       (sr_err),
+      .buserr_set   (buserr_set),
+      .buserr_ctx   (buserr_ctx),
+      .buserr_addr  (buserr_addr)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dev_cnt_reg <= {(Ctx * DevCntW) {1'b0}};
-    end else begin
-      for (i = 0; i < Ctx; i = i + 1) begin
-        if ((dw_hs && (dw_ctx == i[CtxW-1:0])) && !(dwr_valid && (dwr_ctx == i[CtxW-1:0]))) begin
-          dev_cnt_reg[i*DevCntW+:DevCntW] <= dev_cnt_reg[i*DevCntW+:DevCntW] + 1'b1;
-        end else if (!(dw_hs && (dw_ctx == i[CtxW-1:0])) && (dwr_valid && (dwr_ctx == i[CtxW-1:0]))) begin
-          dev_cnt_reg[i*DevCntW+:DevCntW] <= dev_cnt_reg[i*DevCntW+:DevCntW] - 1'b1;
-        end
-      end
-    end
-  end
-
-  reg buserr_set_reg;
-  reg [CtxW-1:0] buserr_ctx_reg;
-  reg [31:0] buserr_addr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      buserr_set_reg <= 1'b0;
-      buserr_ctx_reg <= {CtxW{1'b0}};
-      buserr_addr_reg <= 32'd0;
-    end else begin
-      buserr_set_reg <= dwr_valid & dwr_err & err_fifo_valid;
-      if (dwr_valid && dwr_err) begin
-        buserr_ctx_reg  <= err_fifo_data[ErrFifoW-1:32];
-        buserr_addr_reg <= err_fifo_data[31:0];
-      end
-    end
-  end
-
-  assign buserr_set  = buserr_set_reg;
-  assign buserr_ctx  = buserr_ctx_reg;
-  assign buserr_addr = buserr_addr_reg;
-
-  // read handshakes and responses per context
-  genvar p;
-  generate
-    for (p = 0; p < Ctx; p = p + 1) begin : g_io
-      wire sr_mine = (sr_owner_reg == p);
-      wire drr_mine = drr_valid && (drr_ctx == p);
-      assign io_pick[p] = dr_pick[p] | (sr_pick[p] & ~sys_wr_req[p]);
-      assign io_accept[p] = (dr_hs && (dr_owner_reg == p)) || (sr_hs && !sr_write_reg && sr_mine);
-      assign io_resp[p] = drr_mine || (sr_rvalid && sr_rdwait_reg && sr_mine);
-      assign io_rdata[p*32+:32] = drr_mine ? drr_data : sr_rdata;
-      assign io_err[p] = drr_mine ? drr_err : sr_err;
-      assign sb_pop[p] = (wr_done[p] && !wait_sc_req[p]) || (dw_hs && (dw_owner_reg == p)) ||
-          (sr_hs && sr_write_reg && sr_mine);
-    end
-  endgenerate
+  assign sb_pop = (wr_done & ~wait_sc_req) | io_pop;
 
 endmodule

@@ -11,9 +11,9 @@ module dkd_lsu_align (
   localparam [1:0] SizeHalf = 2'd1;
   localparam integer UnsignedBit = 2;
 
-  wire       is_lr = (op == `DKD_LSU_LR);
-  wire [1:0] size = is_lr ? 2'd2 : op[1:0];
-  wire       zero_ext = op[UnsignedBit] & ~is_lr;
+  wire        is_lr = (op == `DKD_LSU_LR);
+  wire [ 1:0] size = is_lr ? 2'd2 : op[1:0];
+  wire        zero_ext = op[UnsignedBit] & ~is_lr;
 
   wire [15:0] half = offset[1] ? word[31:16] : word[15:0];
   wire [ 7:0] byte_data = offset[0] ? half[15:8] : half[7:0];

@@ -82,7 +82,6 @@ module dkd_lsu_wait (
   reg kind_io_reg;
   reg kind_sc_reg;
   reg kind_fence_reg;
-  reg go_reg;
   reg sticky_reg;
   reg sticky_next;
   reg [SeqW-1:0] seq_reg;
@@ -100,7 +99,6 @@ module dkd_lsu_wait (
   wire [SeqW-1:0] distance = seq_reg - fl_seq;
   wire is_younger = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
   wire kill = (state_reg != StIdle) & ~sticky_reg & (fl_kill_all | (fl_kill_young & is_younger));
-  wire go_seen = go_reg | go;
 
   wire [31:0] aligned;
   dkd_lsu_align u_align (
@@ -120,7 +118,7 @@ module dkd_lsu_wait (
       StHold: begin
         if (kill) begin
           state_next = StIdle;
-        end else if (go_seen) begin
+        end else if (go) begin
           if (kind_load_reg && !sb_overlap) begin
             state_next = StRetry;
           end else if (kind_io_reg && !sb_cm_io && dev_idle) begin
@@ -206,7 +204,6 @@ module dkd_lsu_wait (
     if (!rst_n) begin
       state_reg <= StIdle;
       sticky_reg <= 1'b0;
-      go_reg <= 1'b0;
       fault_reg <= 1'b0;
       kind_load_reg <= 1'b0;
       kind_io_reg <= 1'b0;
@@ -217,15 +214,10 @@ module dkd_lsu_wait (
       sticky_reg <= sticky_next;
       fault_reg  <= fault_next;
       if (start) begin
-        go_reg <= 1'b0;
         kind_load_reg <= start_load;
         kind_io_reg <= start_io;
         kind_sc_reg <= start_sc;
         kind_fence_reg <= start_fence;
-      end else if (state_next == StIdle) begin
-        go_reg <= 1'b0;
-      end else if (go) begin
-        go_reg <= 1'b1;
       end
     end
   end
@@ -247,14 +239,16 @@ module dkd_lsu_wait (
   assign wdata = wdata_reg;
 
   assign rl_req = (state_reg == StRetry);
-  assign io_req = (state_reg == StIoReq) & ~kill;
+  // go drops while an interrupt or halt is pending, and the read must not go
+  // out then because it could no longer be flushed
+  assign io_req = (state_reg == StIoReq) & go & ~kill;
   assign sc_req = (state_reg == StScWrite) & resv_ok;
   assign resv_set = (state_reg == StRetry) & rl_gnt & lr;
   assign resv_clear = clear_resv;
 
   assign done = (state_reg == StDone);
   assign rdata = rdata_reg;
-  assign fault = fault_reg;
+  assign fault = (state_reg == StDone) & fault_reg;
   assign irrevocable = sticky_reg;
 
 endmodule

@@ -83,8 +83,9 @@ module dkd_stbuf (
   always @* begin
     for (i = 0; i < Depth; i = i + 1) begin
       committed_now[i] = committed_reg[i] | (cm_valid & (seq_reg[i*SeqW+:SeqW] == cm_seq));
-      keep[i] = valid_reg[i] & (committed_now[i] | ~(fl_kill_all |
-                                 (fl_kill_young & younger(seq_reg[i*SeqW+:SeqW], fl_seq))));
+      keep[i] = valid_reg[i] &
+          (committed_now[i] | ~(fl_kill_all |
+                                (fl_kill_young & younger(seq_reg[i*SeqW+:SeqW], fl_seq))));
     end
   end
 

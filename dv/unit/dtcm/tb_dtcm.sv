@@ -8,6 +8,7 @@ module tb_dtcm;
   localparam int HotIndex = 8;
   localparam int HotWords = HotIndex * Banks;
   localparam int WaitLimit = 400;
+  localparam int DrainTurnLimit = 60;
   localparam int WatchdogCycles = 400000;
 
   logic clk = 1'b0;
@@ -74,7 +75,7 @@ module tb_dtcm;
   // behavioural memory, written in the cycle a write is performed
   logic [31:0] model[logic [WordW-1:0]];
 
-  // hot words: a few indices in every bank, including the top of the range
+  // hot words in every bank, including the top of the range
   int unsigned index_table[HotIndex] = '{0, 1, 2, 3, 100, 4096, 8190, 8191};
 
   function automatic logic [WordW-1:0] hot_addr(int unsigned id);
@@ -152,6 +153,7 @@ module tb_dtcm;
   int unsigned cycle = 0;
   bit check_dma_turn = 0;
   int unsigned dma_blocked = 0;
+  int unsigned dma_over_loads = 0;
 
   function automatic logic [31:0] model_read(logic [WordW-1:0] a);
     if (!model.exists(a)) $fatal(1, "model read of an uninitialised word %h", a);
@@ -174,7 +176,8 @@ module tb_dtcm;
           $fatal(1, "retry data %h, expected %h", rl_rdata, rl_expect_data);
         checks++;
       end
-      if (dma_rvalid !== dma_expect) $fatal(1, "dma rvalid %b, expected %b", dma_rvalid, dma_expect);
+      if (dma_rvalid !== dma_expect)
+        $fatal(1, "dma rvalid %b, expected %b", dma_rvalid, dma_expect);
       if (dma_expect) begin
         if (dma_rdata !== dma_expect_data)
           $fatal(1, "dma data %h, expected %h", dma_rdata, dma_expect_data);
@@ -199,8 +202,8 @@ module tb_dtcm;
         if (wr_valid[c] && primary_valid && primary_ctx == 2'(c)) begin
           bit blocked;
           int unsigned need;
-          blocked = (ld_valid && ld_primary && bank_of(ld_addr) == bank_of(wr_addr[c*WordW+:WordW])) ||
-                    (rl_valid && rl_primary && bank_of(rl_addr) == bank_of(wr_addr[c*WordW+:WordW]));
+          blocked = (ld_valid && ld_primary && bank_of(ld_addr) == bank_of(wr_addr[c*WordW+:WordW]))
+              || (rl_valid && rl_primary && bank_of(rl_addr) == bank_of(wr_addr[c*WordW+:WordW]));
           need = (wr_strb[c*4+:4] == 4'hF) ? 1 : 2;
           if (!blocked) wr_free[c]++;
           if (wr_done[c] && wr_free[c] != need)
@@ -214,7 +217,10 @@ module tb_dtcm;
       for (int c = 0; c < Ctx; c++) begin
         if (wr_valid[c]) begin
           wr_wait[c]++;
-          if (wr_wait[c] > max_wait_limit) $fatal(1, "drain %0d starved for %0d cycles", c, wr_wait[c]);
+          if (check_dma_turn && wr_wait[c] > DrainTurnLimit)
+            $fatal(1, "drain %0d waited %0d cycles behind secondary loads and dma", c, wr_wait[c]);
+          if (wr_wait[c] > max_wait_limit)
+            $fatal(1, "drain %0d starved for %0d cycles", c, wr_wait[c]);
         end
         if (wr_valid[c] && wr_done[c]) begin
           logic [WordW-1:0] a;
@@ -222,24 +228,35 @@ module tb_dtcm;
           model[a] = merge(model_read(a), wr_data[c*32+:32], wr_strb[c*4+:4]);
           if (wr_strb[c*4+:4] != 4'hF) sub_word_drains++;
           wr_active[c] = 1'b0;
-          wr_wait[c] = 0;
-          wr_free[c] = 0;
+          wr_wait[c]   = 0;
+          wr_free[c]   = 0;
         end
       end
       if (dma_req) begin
         dma_wait++;
         if (dma_wait > max_wait_limit) $fatal(1, "dma starved for %0d cycles", dma_wait);
       end
-      // a full-word dma access waits at most one cycle behind secondary drains
+      // a full-word dma access waits at most one cycle behind the secondaries
       if (check_dma_turn && dma_req && !dma_gnt) begin
         dma_blocked++;
-        if (dma_blocked > 1) $fatal(1, "dma blocked by secondary drains for %0d cycles", dma_blocked);
+        if (dma_blocked > 1) $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
       end else begin
         dma_blocked = 0;
       end
+      if (dma_req && dma_gnt && ((ld_valid && !ld_primary && bank_of(
+              ld_addr
+          ) == bank_of(
+              dma_addr
+          )) || (rl_valid && !rl_primary && bank_of(
+              rl_addr
+          ) == bank_of(
+              dma_addr
+          ))))
+        dma_over_loads++;
       if (dma_req && dma_gnt) begin
         if (dma_we) begin
-          model[dma_addr] = dma_wstrb == 4'hF ? dma_wdata : merge(model_read(dma_addr), dma_wdata, dma_wstrb);
+          model[dma_addr] = dma_wstrb == 4'hF ? dma_wdata :
+              merge(model_read(dma_addr), dma_wdata, dma_wstrb);
           if (dma_wstrb != 4'hF) dma_partials++;
         end
         dma_active = 1'b0;
@@ -253,6 +270,12 @@ module tb_dtcm;
         rl_active = 1'b0;
         rl_wait   = 0;
       end
+    end else begin
+      // nothing is granted or written in reset
+      if (ld_gnt || rl_gnt || wr_done != '0 || dma_gnt) $fatal(1, "access granted during reset");
+      ld_expect  = 0;
+      rl_expect  = 0;
+      dma_expect = 0;
     end
   end
 
@@ -335,7 +358,7 @@ module tb_dtcm;
 
   task automatic random_phase(int unsigned cycles, logic [1:0] pctx, bit pvalid);
     wait_quiet();
-    primary_ctx   = pctx;
+    primary_ctx = pctx;
     primary_valid = pvalid;
     mode = ModeRandom;
     repeat (cycles) @(posedge clk);
@@ -385,7 +408,7 @@ module tb_dtcm;
     logic [WordW-1:0] load_addr;
     logic [WordW-1:0] write_addr;
     int unsigned span = 0;
-    load_addr = hot_addr(0);
+    load_addr  = hot_addr(0);
     write_addr = same_word ? load_addr : hot_addr(Banks);
     @(negedge clk);
     mode = ModeDirected;
@@ -410,20 +433,32 @@ module tb_dtcm;
       ld_addr <= load_addr;
       @(negedge clk);
       wr_valid <= wr_active;
-      dma_req <= dma_active;
+      dma_req  <= dma_active;
       span++;
-      if (span > bound) $fatal(1, "read-modify-write starved under primary loads (%0d cycles)", span);
+      if (span > bound)
+        $fatal(1, "read-modify-write starved under primary loads (%0d cycles)", span);
     end
     ld_valid <= 1'b0;
     mode = ModeIdle;
   endtask
 
-  // dma against a stream of secondary sub-word drains to its bank
-  task automatic dma_turn_round();
+  // dma against a stream of secondary drains, and of secondary loads and
+  // retries, to its bank. drains must still get through the load stream
+  task automatic dma_turn_round(bit with_loads);
     @(negedge clk);
     mode = ModeDirected;
     check_dma_turn = 1;
-    for (int n = 0; n < 40; n++) begin
+    for (int n = 0; n < (with_loads ? 200 : 40); n++) begin
+      ld_valid <= with_loads;
+      ld_primary <= 1'b0;
+      ld_addr <= hot_in_bank(2);
+      if (with_loads && !rl_active) begin
+        rl_active = 1'b1;
+        rl_addr <= hot_in_bank(2);
+        rl_primary <= 1'b0;
+        rl_wait = 0;
+      end
+      rl_valid <= rl_active;
       for (int c = 1; c < Ctx; c++) begin
         if (!wr_active[c]) begin
           wr_active[c] = 1'b1;
@@ -445,8 +480,45 @@ module tb_dtcm;
       @(negedge clk);
       dma_req <= dma_active;
     end
+    ld_valid <= 1'b0;
     check_dma_turn = 0;
     mode = ModeIdle;
+  endtask
+
+  // reset in mid-traffic with the requests still asserted, then an access
+  // in the first cycle after reset
+  task automatic reset_phase(int unsigned cycles);
+    wait_quiet();
+    mode = ModeRandom;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    mode  = ModeDirected;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rl_active  = 1'b0;
+    wr_active  = '0;
+    dma_active = 1'b1;
+    for (int c = 0; c < Ctx; c++) begin
+      wr_wait[c] = 0;
+      wr_free[c] = 0;
+    end
+    dma_wait = 0;
+    rl_wait = 0;
+    rst_n = 1'b1;
+    rl_valid <= 1'b0;
+    wr_valid <= '0;
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= hot_addr(0);
+    dma_req <= 1'b1;
+    dma_we <= 1'b0;
+    dma_addr <= hot_addr(1);
+    @(negedge clk);
+    ld_valid <= 1'b0;
+    dma_req  <= 1'b0;
+    if (dma_active) $fatal(1, "dma read not served in the first cycle after reset");
+    mode = ModeIdle;
+    sweep_check();
   endtask
 
   initial begin
@@ -481,9 +553,9 @@ module tb_dtcm;
     sweep_check();
 
     // every requester at once
-    gen_ld = 1;
-    gen_rl = 1;
-    gen_wr = '1;
+    gen_ld  = 1;
+    gen_rl  = 1;
+    gen_wr  = '1;
     gen_dma = 1;
     random_phase(20000, 2'd0, 1'b1);
     random_phase(20000, 2'd2, 1'b1);
@@ -501,6 +573,13 @@ module tb_dtcm;
     ld_secondary_pct = 0;
     random_phase(10000, 2'd0, 1'b1);
 
+    // reset under traffic
+    new_req_pct = 30;
+    ld_primary_pct = 45;
+    ld_secondary_pct = 20;
+    gen_rl = 1;
+    for (int n = 0; n < 20; n++) reset_phase(50 + $urandom % 200);
+
     // lost updates under read-modify-write
     for (int n = 0; n < 200; n++) lost_update_round(hot_addr($urandom % HotWords), n % 2 == 1);
 
@@ -510,15 +589,20 @@ module tb_dtcm;
       starvation_round(1, n % 2 == 1, 6);
     end
 
-    // dma turn over secondary drains
-    dma_turn_round();
+    // dma turn over secondary drains, then over secondary loads as well
+    dma_turn_round(0);
     wait_quiet();
+    for (int n = 0; n < 10; n++) begin
+      dma_turn_round(1);
+      wait_quiet();
+    end
     sweep_check();
 
-    if (sub_word_drains == 0 || dma_partials == 0 || secondary_load_losses == 0)
+    if (sub_word_drains == 0 || dma_partials == 0 || secondary_load_losses == 0 || dma_over_loads == 0)
       $fatal(1, "traffic did not reach the read-modify-write and conflict cases");
     $display("checks %0d, sub-word drains %0d, partial dma writes %0d, secondary load losses %0d",
              checks, sub_word_drains, dma_partials, secondary_load_losses);
+    $display("dma grants over secondary loads %0d", dma_over_loads);
     $display("TEST PASSED");
     $finish;
   end

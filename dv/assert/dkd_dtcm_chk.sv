@@ -1,0 +1,126 @@
+module dkd_dtcm_chk #(
+    parameter int CTX = 4,
+    parameter int BANKS = 4,
+    parameter int WORD_W = 15
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [           1:0] primary_ctx,
+    input logic                  primary_valid,
+    input logic                  ld_valid,
+    input logic                  ld_primary,
+    input logic [           1:0] ld_bank,
+    input logic                  ld_gnt,
+    input logic                  rl_valid,
+    input logic                  rl_primary,
+    input logic [           1:0] rl_bank,
+    input logic [       CTX-1:0] wr_valid,
+    input logic [CTX*WORD_W-1:0] wr_addr,
+    input logic [       CTX-1:0] wr_granted,
+    input logic [       CTX-1:0] wr_done,
+    input logic                  dtcm_dma_req,
+    input logic                  dtcm_dma_gnt,
+    input logic                  dtcm_dma_we,
+    input logic [    WORD_W-1:0] dtcm_dma_addr,
+    input logic [          31:0] dtcm_dma_wdata,
+    input logic [           3:0] dtcm_dma_wstrb,
+    input logic                  dtcm_dma_rvalid,
+    input logic [     BANKS-1:0] grant_ld,
+    input logic [     BANKS-1:0] grant_rl,
+    input logic [     BANKS-1:0] grant_dma,
+    input logic [ BANKS*CTX-1:0] grant_wr
+);
+
+  // one access per bank and cycle
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {grant_ld[b], grant_rl[b], grant_dma[b], grant_wr[b*CTX+:CTX]}
+    ));
+  end
+
+  // the primary load never waits
+  a_primary_load :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_valid && ld_primary |-> ld_gnt);
+
+  // the primary drain waits only for the primary's own loads
+  wire [1:0] pd_bank = wr_addr[primary_ctx*WORD_W+:2];
+  wire pd_blocked = (ld_valid && ld_primary && ld_bank == pd_bank) ||
+                    (rl_valid && rl_primary && rl_bank == pd_bank);
+  a_primary_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      primary_valid && wr_valid[primary_ctx] && !pd_blocked |-> wr_granted[primary_ctx]);
+
+  // dma loses a bank to the secondaries at most once in a row
+  wire [1:0] dma_bank = dtcm_dma_addr[1:0];
+  wire dma_primary_busy = (ld_valid && ld_primary && ld_bank == dma_bank) ||
+                          (rl_valid && rl_primary && rl_bank == dma_bank) ||
+                          (primary_valid && wr_valid[primary_ctx] && pd_bank == dma_bank);
+  wire dma_lost = dtcm_dma_req && !grant_dma[dma_bank] && !dma_primary_busy;
+  a_dma_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_lost |=> !dma_lost);
+
+  // completions only for live requests
+  a_done_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_done & ~wr_valid) == '0);
+  a_done_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_done & ~wr_granted) == '0);
+
+  // the dma request is held until granted
+  a_dma_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dtcm_dma_req && !dtcm_dma_gnt |=> dtcm_dma_req && $stable(
+      dtcm_dma_we
+  ) && $stable(
+      dtcm_dma_addr
+  ) && $stable(
+      dtcm_dma_wdata
+  ) && $stable(
+      dtcm_dma_wstrb
+  ));
+  a_dma_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) dtcm_dma_gnt |-> dtcm_dma_req);
+
+  // read data one cycle after a read grant
+  a_dma_rvalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dtcm_dma_gnt && !dtcm_dma_we |=> dtcm_dma_rvalid);
+  a_dma_rvalid_only :
+  assert property (@(posedge clk) disable iff (!rst_n) dtcm_dma_rvalid |-> $past(
+      dtcm_dma_gnt && !dtcm_dma_we
+  ));
+
+endmodule
+
+bind dkd_dtcm dkd_dtcm_chk #(
+    .CTX(Ctx),
+    .BANKS(Banks),
+    .WORD_W(WordW)
+) u_dtcm_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .primary_ctx(primary_ctx),
+    .primary_valid(primary_valid),
+    .ld_valid(ld_valid),
+    .ld_primary(ld_primary),
+    .ld_bank(ld_bank),
+    .ld_gnt(ld_gnt),
+    .rl_valid(rl_valid),
+    .rl_primary(rl_primary),
+    .rl_bank(rl_bank),
+    .wr_valid(wr_valid),
+    .wr_addr(wr_addr),
+    .wr_granted(wr_granted),
+    .wr_done(wr_done),
+    .dtcm_dma_req(dtcm_dma_req),
+    .dtcm_dma_gnt(dtcm_dma_gnt),
+    .dtcm_dma_we(dtcm_dma_we),
+    .dtcm_dma_addr(dtcm_dma_addr),
+    .dtcm_dma_wdata(dtcm_dma_wdata),
+    .dtcm_dma_wstrb(dtcm_dma_wstrb),
+    .dtcm_dma_rvalid(dtcm_dma_rvalid),
+    .grant_ld(grant_ld),
+    .grant_rl(grant_rl),
+    .grant_dma(grant_dma),
+    .grant_wr(grant_wr)
+);

@@ -1,0 +1,61 @@
+module dkd_lsu_chk #(
+    parameter int CTX   = 4,
+    parameter int CTX_W = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ls_ex2_valid,
+    input logic             ls_ex2_done,
+    input logic             ls_ex2_wait,
+    input logic             ls_ex2_fault,
+    input logic [  CTX-1:0] ls_wb_irrevocable,
+    input logic             dr_valid,
+    input logic [CTX_W-1:0] dr_ctx,
+    input logic             sr_valid,
+    input logic             sr_write,
+    input logic [CTX_W-1:0] sr_owner,
+    input logic [  CTX-1:0] sb_pop,
+    input logic [  CTX-1:0] head_valid
+);
+
+  // ex2 answers at most one way, and only for a valid operation
+  a_ex2_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ls_ex2_done, ls_ex2_wait, ls_ex2_fault}
+  ));
+  a_ex2_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ls_ex2_valid |-> !(ls_ex2_done || ls_ex2_wait || ls_ex2_fault));
+
+  // a read on the bus cannot be flushed
+  a_dr_irrevocable :
+  assert property (@(posedge clk) disable iff (!rst_n) dr_valid |-> ls_wb_irrevocable[dr_ctx]);
+  a_sr_irrevocable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sr_valid && !sr_write |-> ls_wb_irrevocable[sr_owner]);
+
+  // drains take only committed heads
+  a_pop_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) (sb_pop & ~head_valid) == '0);
+
+endmodule
+
+bind dkd_lsu dkd_lsu_chk #(
+    .CTX  (Ctx),
+    .CTX_W(CtxW)
+) u_lsu_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ls_ex2_valid(ls_ex2_valid),
+    .ls_ex2_done(ls_ex2_done),
+    .ls_ex2_wait(ls_ex2_wait),
+    .ls_ex2_fault(ls_ex2_fault),
+    .ls_wb_irrevocable(ls_wb_irrevocable),
+    .dr_valid(dr_valid),
+    .dr_ctx(dr_ctx),
+    .sr_valid(sr_valid),
+    .sr_write(sr_write),
+    .sr_owner(u_io.sr_owner_reg),
+    .sb_pop(sb_pop),
+    .head_valid(head_valid)
+);

@@ -1,0 +1,1014 @@
+`include "dkd_defs.vh"
+
+module tb_lsu;
+
+  localparam int Ctx = `DKD_NCTX;
+  localparam int SeqW = `DKD_SEQ_W;
+  localparam int WordW = `DKD_DTCM_AW - 2;
+  localparam int WatchdogCycles = 200000;
+  localparam int WaitLimit = 300;
+  localparam logic [31:0] Tcm = `DKD_DTCM_BASE;
+  localparam logic [31:0] Sys = `DKD_SYS_BASE;
+  localparam logic [31:0] Dev = `DKD_DEV_BASE;
+  localparam logic [19:0] ErrorPage = 20'h7FFFF;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // dut ports
+  logic [`DKD_CTX_W-1:0] primary_ctx = '0;
+  logic primary_valid = 1'b1;
+  logic ls_valid = 1'b0;
+  logic [`DKD_CTX_W-1:0] ls_ctx = '0;
+  logic [SeqW-1:0] ls_seq = '0;
+  logic [`DKD_OP_W-1:0] ls_op = '0;
+  logic ls_cmo = 1'b0;
+  logic [31:0] ls_base = '0;
+  logic [31:0] ls_imm = '0;
+  logic [31:0] ls_wdata = '0;
+  logic ls_primary = 1'b0;
+  logic ls_ex2_valid;
+  logic ls_ex2_done;
+  logic [31:0] ls_ex2_rdata;
+  logic ls_ex2_wait;
+  logic ls_ex2_fault;
+  logic [`DKD_CAUSE_W-1:0] ls_ex2_cause;
+  logic [31:0] ls_ex2_tval;
+  logic [Ctx-1:0] ls_wb_done;
+  logic [Ctx*32-1:0] ls_wb_rdata;
+  logic [Ctx-1:0] ls_wb_fault;
+  logic [Ctx*`DKD_CAUSE_W-1:0] ls_wb_cause;
+  logic [Ctx*32-1:0] ls_wb_tval;
+  logic [Ctx-1:0] ls_wb_irrevocable;
+  logic [Ctx-1:0] ls_wb_go = '0;
+  logic [Ctx-1:0] cm_valid = '0;
+  logic [Ctx*SeqW-1:0] cm_seq = '0;
+  logic [Ctx-1:0] fl_kill_all = '0;
+  logic [Ctx-1:0] fl_kill_young = '0;
+  logic [Ctx*SeqW-1:0] fl_seq = '0;
+  logic [Ctx*3-1:0] sb_free_cnt;
+  logic [Ctx-1:0] sb_empty;
+  logic [Ctx-1:0] dev_wr_idle;
+  logic dr_valid;
+  logic dr_ready = 1'b1;
+  logic [`DKD_CTX_W-1:0] dr_ctx;
+  logic dr_primary;
+  logic [31:0] dr_addr;
+  logic [1:0] dr_size;
+  logic drr_valid = 1'b0;
+  logic [`DKD_CTX_W-1:0] drr_ctx = '0;
+  logic [31:0] drr_data = '0;
+  logic drr_err = 1'b0;
+  logic dw_valid;
+  logic dw_ready = 1'b1;
+  logic [`DKD_CTX_W-1:0] dw_ctx;
+  logic [31:0] dw_addr;
+  logic [1:0] dw_size;
+  logic [31:0] dw_data;
+  logic [3:0] dw_strb;
+  logic dwr_valid = 1'b0;
+  logic [`DKD_CTX_W-1:0] dwr_ctx = '0;
+  logic dwr_err = 1'b0;
+  logic sr_valid;
+  logic sr_ready = 1'b0;
+  logic sr_write;
+  logic [`DKD_SYS_AW-1:0] sr_addr;
+  logic [31:0] sr_wdata;
+  logic [3:0] sr_strb;
+  logic sr_rvalid = 1'b0;
+  logic [31:0] sr_rdata = '0;
+  logic sr_err = 1'b0;
+  logic dma_req = 1'b0;
+  logic dma_gnt;
+  logic dma_we = 1'b0;
+  logic [WordW-1:0] dma_addr = '0;
+  logic [31:0] dma_wdata = '0;
+  logic [3:0] dma_wstrb = '0;
+  logic dma_rvalid;
+  logic [31:0] dma_rdata;
+  logic buserr_set;
+  logic [`DKD_CTX_W-1:0] buserr_ctx;
+  logic [31:0] buserr_addr;
+
+  dkd_lsu u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .primary_ctx      (primary_ctx),
+      .primary_valid    (primary_valid),
+      .ls_valid         (ls_valid),
+      .ls_ctx           (ls_ctx),
+      .ls_seq           (ls_seq),
+      .ls_op            (ls_op),
+      .ls_cmo           (ls_cmo),
+      .ls_base          (ls_base),
+      .ls_imm           (ls_imm),
+      .ls_wdata         (ls_wdata),
+      .ls_primary       (ls_primary),
+      .ls_ex2_valid     (ls_ex2_valid),
+      .ls_ex2_done      (ls_ex2_done),
+      .ls_ex2_rdata     (ls_ex2_rdata),
+      .ls_ex2_wait      (ls_ex2_wait),
+      .ls_ex2_fault     (ls_ex2_fault),
+      .ls_ex2_cause     (ls_ex2_cause),
+      .ls_ex2_tval      (ls_ex2_tval),
+      .ls_wb_done       (ls_wb_done),
+      .ls_wb_rdata      (ls_wb_rdata),
+      .ls_wb_fault      (ls_wb_fault),
+      .ls_wb_cause      (ls_wb_cause),
+      .ls_wb_tval       (ls_wb_tval),
+      .ls_wb_irrevocable(ls_wb_irrevocable),
+      .ls_wb_go         (ls_wb_go),
+      .cm_valid         (cm_valid),
+      .cm_seq           (cm_seq),
+      .fl_kill_all      (fl_kill_all),
+      .fl_kill_young    (fl_kill_young),
+      .fl_seq           (fl_seq),
+      .sb_free_cnt      (sb_free_cnt),
+      .sb_empty         (sb_empty),
+      .dev_wr_idle      (dev_wr_idle),
+      .dr_valid         (dr_valid),
+      .dr_ready         (dr_ready),
+      .dr_ctx           (dr_ctx),
+      .dr_primary       (dr_primary),
+      .dr_addr          (dr_addr),
+      .dr_size          (dr_size),
+      .drr_valid        (drr_valid),
+      .drr_ctx          (drr_ctx),
+      .drr_data         (drr_data),
+      .drr_err          (drr_err),
+      .dw_valid         (dw_valid),
+      .dw_ready         (dw_ready),
+      .dw_ctx           (dw_ctx),
+      .dw_addr          (dw_addr),
+      .dw_size          (dw_size),
+      .dw_data          (dw_data),
+      .dw_strb          (dw_strb),
+      .dwr_valid        (dwr_valid),
+      .dwr_ctx          (dwr_ctx),
+      .dwr_err          (dwr_err),
+      .sr_valid         (sr_valid),
+      .sr_ready         (sr_ready),
+      .sr_write         (sr_write),
+      .sr_addr          (sr_addr),
+      .sr_wdata         (sr_wdata),
+      .sr_strb          (sr_strb),
+      .sr_rvalid        (sr_rvalid),
+      .sr_rdata         (sr_rdata),
+      .sr_err           (sr_err),
+      .dtcm_dma_req     (dma_req),
+      .dtcm_dma_gnt     (dma_gnt),
+      .dtcm_dma_we      (dma_we),
+      .dtcm_dma_addr    (dma_addr),
+      .dtcm_dma_wdata   (dma_wdata),
+      .dtcm_dma_wstrb   (dma_wstrb),
+      .dtcm_dma_rvalid  (dma_rvalid),
+      .dtcm_dma_rdata   (dma_rdata),
+      .buserr_set       (buserr_set),
+      .buserr_ctx       (buserr_ctx),
+      .buserr_addr      (buserr_addr)
+  );
+
+  int unsigned cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired");
+  end
+
+  function automatic logic [31:0] merge(logic [31:0] base, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] r = base;
+    for (int k = 0; k < 4; k++) if (strb[k]) r[k*8+:8] = data[k*8+:8];
+    return r;
+  endfunction
+
+  // behavioural memory model
+
+  typedef struct {
+    logic [SeqW-1:0] seq;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } store_t;
+
+  // bytes of every region as committed in program order, unwritten bytes read 0
+  logic [7:0] mem[logic [31:0]];
+  store_t pending[Ctx][$];
+  bit resv_valid[Ctx];
+  logic [31:0] resv_gran[Ctx];
+
+  function automatic logic [7:0] mem_byte(logic [31:0] a);
+    return mem.exists(a) ? mem[a] : 8'h00;
+  endfunction
+
+  // the word as the given context sees it, its own buffered stores included
+  function automatic logic [31:0] view_word(int c, logic [31:0] a, bit own);
+    logic [31:0] w;
+    logic [31:0] base = {a[31:2], 2'b00};
+    for (int k = 0; k < 4; k++) w[k*8+:8] = mem_byte(base + k);
+    if (own) begin
+      foreach (pending[c][i]) begin
+        if (pending[c][i].addr == base) w = merge(w, pending[c][i].data, pending[c][i].strb);
+      end
+    end
+    return w;
+  endfunction
+
+  function automatic void mem_write(logic [31:0] a, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] base = {a[31:2], 2'b00};
+    for (int k = 0; k < 4; k++) if (strb[k]) mem[base+k] = data[k*8+:8];
+  endfunction
+
+  function automatic bit is_load(logic [4:0] op);
+    return op inside {`DKD_LSU_LB, `DKD_LSU_LH, `DKD_LSU_LW, `DKD_LSU_LBU, `DKD_LSU_LHU, `DKD_LSU_LR};
+  endfunction
+
+  function automatic bit is_store(logic [4:0] op);
+    return op inside {`DKD_LSU_SB, `DKD_LSU_SH, `DKD_LSU_SW};
+  endfunction
+
+  function automatic int size_of(logic [4:0] op);
+    case (op)
+      `DKD_LSU_LB, `DKD_LSU_LBU, `DKD_LSU_SB: return 1;
+      `DKD_LSU_LH, `DKD_LSU_LHU, `DKD_LSU_SH: return 2;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] strb_of(logic [4:0] op, logic [31:0] a);
+    return size_of(op) == 1 ? 4'b0001 << a[1:0] : size_of(op) == 2 ? 4'b0011 << a[1:0] : 4'hF;
+  endfunction
+
+  function automatic logic [31:0] lanes_of(logic [4:0] op, logic [31:0] data);
+    return size_of(op) == 1 ? {4{data[7:0]}} : size_of(op) == 2 ? {2{data[15:0]}} : data;
+  endfunction
+
+  function automatic bit in_tcm(logic [31:0] a);
+    return a >= Tcm && a < Tcm + 32'h2_0000;
+  endfunction
+
+  function automatic bit in_sys(logic [31:0] a);
+    return a >= Sys && a < Sys + 32'h1_0000;
+  endfunction
+
+  function automatic bit in_dev(logic [31:0] a);
+    return a >= Dev && a < 32'h8000_0000;
+  endfunction
+
+  // expected exception cause, 0 when the access is legal
+  function automatic logic [31:0] fault_of(logic [4:0] op, logic [31:0] a);
+    bit load_side = is_load(op);
+    bit reserved = (op == `DKD_LSU_LR) || (op == `DKD_LSU_SC);
+    if (!is_load(op) && !is_store(op) && op != `DKD_LSU_SC) return 0;
+    if (a % size_of(op) != 0) return load_side ? `DKD_EXC_LOAD_MISALIGN : `DKD_EXC_STORE_MISALIGN;
+    if (!(in_tcm(a) || ((in_sys(a) || in_dev(a)) && !reserved)))
+      return load_side ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT;
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] extract(logic [4:0] op, logic [31:0] a, logic [31:0] w);
+    logic [31:0] sh = w >> (8 * a[1:0]);
+    case (op)
+      `DKD_LSU_LB: return {{24{sh[7]}}, sh[7:0]};
+      `DKD_LSU_LBU: return {24'd0, sh[7:0]};
+      `DKD_LSU_LH: return {{16{sh[15]}}, sh[15:0]};
+      `DKD_LSU_LHU: return {16'd0, sh[15:0]};
+      default: return w;
+    endcase
+  endfunction
+
+  // expected load result at its place in program order
+  function automatic logic [31:0] model_load(int c, logic [4:0] op, logic [31:0] a);
+    return extract(op, a, view_word(c, a, 1));
+  endfunction
+
+  function automatic void model_store(int c, logic [SeqW-1:0] seq, logic [4:0] op, logic [31:0] a,
+                                      logic [31:0] data);
+    store_t s;
+    s.seq  = seq;
+    s.addr = {a[31:2], 2'b00};
+    s.data = lanes_of(op, data);
+    s.strb = strb_of(op, a);
+    pending[c].push_back(s);
+  endfunction
+
+  function automatic void clear_other_resv(int c, logic [31:0] a);
+    for (int d = 0; d < Ctx; d++) if (d != c && resv_gran[d] == (a >> 4)) resv_valid[d] = 0;
+  endfunction
+
+  function automatic void model_commit(int c, logic [SeqW-1:0] seq);
+    while (pending[c].size() > 0 && pending[c][0].seq == seq) begin
+      mem_write(pending[c][0].addr, pending[c][0].data, pending[c][0].strb);
+      clear_other_resv(c, pending[c][0].addr);
+      void'(pending[c].pop_front());
+    end
+  endfunction
+
+  function automatic bit younger(logic [SeqW-1:0] seq, logic [SeqW-1:0] ref_seq);
+    logic [SeqW-1:0] distance = seq - ref_seq;
+    return distance != 0 && distance <= (1 << (SeqW - 1));
+  endfunction
+
+  function automatic void model_kill(int c, bit all, logic [SeqW-1:0] seq);
+    store_t keep[$];
+    foreach (pending[c][i])
+    if (!all && !younger(pending[c][i].seq, seq)) keep.push_back(pending[c][i]);
+    pending[c] = keep;
+  endfunction
+
+  // device, system register and dma models
+
+  typedef struct {
+    int unsigned t;
+    logic [1:0] ctx;
+    logic [31:0] a;
+    bit err;
+  } rsp_t;
+
+  logic [31:0] dev_mem[logic [29:0]];
+  logic [31:0] sys_mem[logic [13:0]];
+  int unsigned b_delay = 6;
+  rsp_t read_q[$];
+  rsp_t write_q[$];
+  int unsigned last_dwr_time[Ctx];
+  int unsigned first_dr_time[Ctx];
+  int sr_pending = -1;
+  logic [13:0] sr_raddr;
+
+  always @(posedge clk) begin
+    drr_valid <= 1'b0;
+    dwr_valid <= 1'b0;
+    sr_rvalid <= 1'b0;
+    if (rst_n) begin
+      if (dr_valid && dr_ready) begin
+        read_q.push_back('{cycle + 5, dr_ctx, dr_addr, dr_addr[31:12] == ErrorPage});
+        first_dr_time[dr_ctx] = cycle;
+        if (!ls_wb_irrevocable[dr_ctx]) $fatal(1, "device read presented while revocable");
+      end
+      if (read_q.size() > 0 && read_q[0].t <= cycle) begin
+        drr_valid <= 1'b1;
+        drr_ctx   <= read_q[0].ctx;
+        drr_err   <= read_q[0].err;
+        drr_data  <= dev_mem.exists(read_q[0].a[31:2]) ? dev_mem[read_q[0].a[31:2]] : 32'd0;
+        void'(read_q.pop_front());
+      end
+      if (dw_valid && dw_ready) begin
+        dev_mem[dw_addr[31:2]] =
+            merge(dev_mem.exists(dw_addr[31:2]) ? dev_mem[dw_addr[31:2]] : 32'd0, dw_data, dw_strb);
+        write_q.push_back('{cycle + b_delay, dw_ctx, dw_addr, dw_addr[31:12] == ErrorPage});
+      end
+      if (write_q.size() > 0 && write_q[0].t <= cycle) begin
+        dwr_valid <= 1'b1;
+        dwr_ctx   <= write_q[0].ctx;
+        dwr_err   <= write_q[0].err;
+        last_dwr_time[write_q[0].ctx] = cycle;
+        void'(write_q.pop_front());
+      end
+      dw_ready <= ($urandom % 3 != 0);
+      dr_ready <= ($urandom % 3 != 0);
+      sr_ready <= sr_valid && !sr_ready;
+      if (sr_valid && sr_ready) begin
+        if (sr_pending >= 0) $fatal(1, "second system register access before the answer");
+        if (sr_write)
+          sys_mem[sr_addr[15:2]] = merge(
+            sys_mem.exists(sr_addr[15:2]) ? sys_mem[sr_addr[15:2]] : 32'd0, sr_wdata, sr_strb
+          );
+        sr_pending = 2;
+        sr_raddr   = sr_addr[15:2];
+      end
+      if (sr_pending == 0) begin
+        sr_rvalid <= 1'b1;
+        sr_rdata  <= sys_mem.exists(sr_raddr) ? sys_mem[sr_raddr] : 32'd0;
+        sr_err    <= 1'b0;
+      end
+      if (sr_pending >= 0) sr_pending--;
+    end
+  end
+
+  // dma accesses, checked against the model in the cycle of the grant
+  bit dma_expect = 0;
+  logic [31:0] dma_expect_data;
+  int unsigned dma_checks = 0;
+  wire [31:0] dma_byte_addr = Tcm + 32'({dma_addr, 2'b00});
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dma_expect) begin
+        if (dma_rdata !== dma_expect_data)
+          $fatal(1, "dma read %h, expected %h", dma_rdata, dma_expect_data);
+        dma_checks++;
+      end
+      dma_expect = dma_req && dma_gnt && !dma_we;
+      if (dma_expect) dma_expect_data = view_word(0, dma_byte_addr, 0);
+      if (dma_req && dma_gnt && dma_we) begin
+        mem_write(dma_byte_addr, dma_wdata, dma_wstrb);
+        for (int d = 0; d < Ctx; d++) if (resv_gran[d] == (dma_byte_addr >> 4)) resv_valid[d] = 0;
+      end
+    end
+  end
+
+  task automatic dma_access(bit we, logic [31:0] a, logic [31:0] data, logic [3:0] strb);
+    int unsigned n = 0;
+    @(negedge clk);
+    dma_req   = 1'b1;
+    dma_we    = we;
+    dma_addr  = a[`DKD_DTCM_AW-1:2];
+    dma_wdata = data;
+    dma_wstrb = strb;
+    @(posedge clk);
+    while (!dma_gnt) begin
+      @(posedge clk);
+      if (++n > WaitLimit) $fatal(1, "dma access not granted");
+    end
+    @(negedge clk);
+    dma_req = 1'b0;
+  endtask
+
+  // directed pipeline driver, one operation in ex1 at a time
+
+  bit r_done;
+  bit r_wait;
+  bit r_fault;
+  logic [31:0] r_data;
+  logic [31:0] r_cause;
+  logic [31:0] r_tval;
+  logic [31:0] r_expect;
+  logic [Ctx*3-1:0] r_free;
+
+  task automatic ex(int c, logic [SeqW-1:0] seq, logic [4:0] op, logic [31:0] a,
+                    logic [31:0] wd = 0, bit cmo = 0);
+    @(negedge clk);
+    ls_valid = 1'b1;
+    ls_ctx = 2'(c);
+    ls_seq = seq;
+    ls_op = op;
+    ls_cmo = cmo;
+    ls_base = a - 32'h10;
+    ls_imm = 32'h10;
+    ls_wdata = wd;
+    ls_primary = primary_valid && primary_ctx == 2'(c);
+    r_expect = (!cmo && is_load(op)) ? model_load(c, op, a) : 32'd0;
+    @(negedge clk);
+    ls_valid = 1'b0;
+    if (!ls_ex2_valid) $fatal(1, "no ex2 echo");
+    r_free  = sb_free_cnt;
+    r_done  = ls_ex2_done;
+    r_wait  = ls_ex2_wait;
+    r_fault = ls_ex2_fault;
+    r_data  = ls_ex2_rdata;
+    r_cause = ls_ex2_cause;
+    r_tval  = ls_ex2_tval;
+    if (cmo) begin
+      if (!r_done || r_wait || r_fault) $fatal(1, "cmo not completed in ex2");
+    end else if (fault_of(op, a) != 0) begin
+      if (!r_fault || r_done || r_wait || r_cause !== fault_of(op, a) || r_tval !== a)
+        $fatal(
+            1,
+            "op %0d at %h: fault=%b cause=%0d tval=%h, expected cause %0d",
+            op,
+            a,
+            r_fault,
+            r_cause,
+            r_tval,
+            fault_of(
+                op, a
+            )
+        );
+    end else if (r_fault) begin
+      $fatal(1, "op %0d at %h faulted", op, a);
+    end else if (is_store(op)) begin
+      if (!r_done || r_wait) $fatal(1, "store at %h not entered in ex2", a);
+      model_store(c, seq, op, a, wd);
+    end else if (r_done) begin
+      if (!is_load(op)) $fatal(1, "op %0d done in ex2", op);
+      if (r_data !== r_expect)
+        $fatal(1, "load %0d at %h: %h, expected %h", op, a, r_data, r_expect);
+      if (op == `DKD_LSU_LR) begin
+        resv_valid[c] = 1;
+        resv_gran[c]  = a >> 4;
+      end
+    end else if (!r_wait) begin
+      $fatal(1, "op %0d at %h neither done nor waiting", op, a);
+    end
+  endtask
+
+  task automatic commit(int c, logic [SeqW-1:0] seq);
+    @(negedge clk);
+    cm_valid[c] = 1'b1;
+    cm_seq[c*SeqW+:SeqW] = seq;
+    model_commit(c, seq);
+    @(negedge clk);
+    cm_valid[c] = 1'b0;
+  endtask
+
+  task automatic kill(int c, bit all, logic [SeqW-1:0] seq);
+    @(negedge clk);
+    fl_kill_all[c] = all;
+    fl_kill_young[c] = !all;
+    fl_seq[c*SeqW+:SeqW] = seq;
+    model_kill(c, all, seq);
+    @(negedge clk);
+    fl_kill_all[c]   = 1'b0;
+    fl_kill_young[c] = 1'b0;
+  endtask
+
+  // waiting operation at wb, expected result from the model at its place
+  task automatic go(int c, logic [4:0] op, logic [31:0] a, logic [31:0] wd = 0);
+    int unsigned n = 0;
+    logic [31:0] want;
+    bit want_fault = 0;
+    bit sc_ok = 0;
+    if (op == `DKD_LSU_SC) begin
+      sc_ok = resv_valid[c] && resv_gran[c] == (a >> 4);
+      want  = sc_ok ? 32'd0 : 32'd1;
+    end else if (op == `DKD_LSU_FENCE) begin
+      want = 32'd0;
+    end else begin
+      want = model_load(c, op, a);
+      want_fault = in_dev(a) && a[31:12] == ErrorPage;
+      if (want_fault) want = 32'd0;
+    end
+    @(negedge clk);
+    ls_wb_go[c] = 1'b1;
+    while (!ls_wb_done[c]) begin
+      @(negedge clk);
+      if (++n > WaitLimit) $fatal(1, "waiting op of context %0d never completed", c);
+    end
+    if (ls_wb_rdata[c*32+:32] !== want || ls_wb_fault[c] !== want_fault)
+      $fatal(
+          1,
+          "wb op %0d at %h: %h fault %b, expected %h fault %b",
+          op,
+          a,
+          ls_wb_rdata[c*32+:32],
+          ls_wb_fault[c],
+          want,
+          want_fault
+      );
+    if (want_fault && (ls_wb_cause[c*32+:32] !== `DKD_EXC_LOAD_FAULT || ls_wb_tval[c*32+:32] !== a))
+      $fatal(1, "wb fault cause %0d tval %h", ls_wb_cause[c*32+:32], ls_wb_tval[c*32+:32]);
+    if (op == `DKD_LSU_LR) begin
+      resv_valid[c] = 1;
+      resv_gran[c]  = a >> 4;
+    end
+    if (op == `DKD_LSU_SC) begin
+      if (sc_ok) begin
+        mem_write(a, wd, 4'hF);
+        clear_other_resv(c, a);
+      end
+      resv_valid[c] = 0;
+    end
+    ls_wb_go[c] = 1'b0;
+  endtask
+
+  task automatic drain();
+    int unsigned n = 0;
+    while (sb_empty != '1 || dev_wr_idle != '1) begin
+      @(negedge clk);
+      if (++n > WaitLimit) $fatal(1, "store buffers did not drain");
+    end
+  endtask
+
+  task automatic expect_done(string what);
+    if (!r_done || r_wait || r_fault)
+      $fatal(1, "%s: done=%b wait=%b fault=%b", what, r_done, r_wait, r_fault);
+  endtask
+
+  task automatic expect_wait(string what);
+    if (!r_wait || r_done || r_fault)
+      $fatal(1, "%s: expected wait, done=%b fault=%b", what, r_done, r_fault);
+  endtask
+
+  // random traffic, one operation per cycle from any context
+
+  typedef struct {
+    logic [SeqW-1:0] seq;
+    logic [4:0] op;
+    logic [31:0] addr;
+    logic [31:0] want;
+    bit passed;
+    bit waiting;
+    bit finished;
+  } op_t;
+
+  op_t flight[Ctx][$];
+  logic [SeqW-1:0] next_seq[Ctx];
+  int unsigned random_loads = 0;
+  int unsigned random_waits = 0;
+  int unsigned random_kills = 0;
+
+  function automatic logic [31:0] private_addr(int c);
+    // every context uses the same two banks, so loads and drains collide
+    return Tcm + 32'h400 + c * 64 + ($urandom % 2) * 4 + ($urandom % 4);
+  endfunction
+
+  function automatic logic [4:0] random_op(logic [31:0] a, bit store);
+    logic [4:0] loads [5] = '{`DKD_LSU_LB, `DKD_LSU_LBU, `DKD_LSU_LH, `DKD_LSU_LHU, `DKD_LSU_LW};
+    logic [4:0] stores[3] = '{`DKD_LSU_SB, `DKD_LSU_SH, `DKD_LSU_SW};
+    logic [4:0] op;
+    do op = store ? stores[$urandom%3] : loads[$urandom%5]; while (a % size_of(op) != 0);
+    return op;
+  endfunction
+
+  task automatic random_phase(int unsigned cycles, int unsigned kill_pct);
+    bit in_ex2 = 0;
+    int ex2_ctx = 0;
+    bit stopping = 0;
+    int unsigned n = 0;
+    for (int c = 0; c < Ctx; c++) next_seq[c] = 0;
+    while (!stopping || flight[0].size() + flight[1].size() + flight[2].size() + flight[3].size() > 0) begin
+      @(negedge clk);
+      if (++n > cycles + 4000) $fatal(1, "random phase did not finish");
+      stopping = n > cycles;
+      ls_valid = 1'b0;
+      cm_valid = '0;
+      fl_kill_all = '0;
+      fl_kill_young = '0;
+
+      // commit the oldest finished operation, or flush younger ones, never in
+      // the cycle an operation leaves ex2
+      for (int c = 0; c < Ctx; c++) begin
+        if (flight[c].size() > 0 && flight[c][0].finished && $urandom % 2 == 0) begin
+          cm_valid[c] = 1'b1;
+          cm_seq[c*SeqW+:SeqW] = flight[c][0].seq;
+          model_commit(c, flight[c][0].seq);
+          void'(flight[c].pop_front());
+        end else if (!stopping && flight[c].size() > 1 && $urandom % 100 < kill_pct) begin
+          int keep = $urandom % flight[c].size();
+          fl_kill_young[c] = 1'b1;
+          fl_seq[c*SeqW+:SeqW] = flight[c][keep].seq;
+          model_kill(c, 0, flight[c][keep].seq);
+          while (flight[c].size() > keep + 1) void'(flight[c].pop_back());
+          next_seq[c] = flight[c][keep].seq + 1;
+          random_kills++;
+        end
+      end
+
+      // ex2 answer of the previous cycle's operation
+      if (in_ex2) begin
+        int c = ex2_ctx;
+        int i = flight[c].size() - 1;
+        if (i >= 0 && !flight[c][i].passed) begin
+          if (!ls_ex2_valid || ls_ex2_fault) $fatal(1, "random op lost in ex2");
+          flight[c][i].passed = 1;
+          if (is_store(flight[c][i].op)) begin
+            if (!ls_ex2_done) $fatal(1, "random store not entered");
+            flight[c][i].finished = 1;
+          end else if (ls_ex2_done) begin
+            if (ls_ex2_rdata !== flight[c][i].want)
+              $fatal(
+                  1,
+                  "ctx %0d load %0d at %h: %h, expected %h",
+                  c,
+                  flight[c][i].op,
+                  flight[c][i].addr,
+                  ls_ex2_rdata,
+                  flight[c][i].want
+              );
+            flight[c][i].finished = 1;
+            random_loads++;
+          end else if (ls_ex2_wait) begin
+            flight[c][i].waiting = 1;
+            random_waits++;
+          end else begin
+            $fatal(1, "random load neither done nor waiting");
+          end
+        end
+      end
+      in_ex2 = 0;
+
+      // waiting loads complete at wb once they are the oldest
+      for (int c = 0; c < Ctx; c++) begin
+        ls_wb_go[c] = flight[c].size() > 0 && flight[c][0].waiting;
+        if (ls_wb_done[c]) begin
+          if (!(flight[c].size() > 0 && flight[c][0].waiting))
+            $fatal(1, "unexpected wb completion");
+          if (ls_wb_rdata[c*32+:32] !== flight[c][0].want || ls_wb_fault[c])
+            $fatal(
+                1,
+                "ctx %0d waiting load at %h: %h, expected %h",
+                c,
+                flight[c][0].addr,
+                ls_wb_rdata[c*32+:32],
+                flight[c][0].want
+            );
+          flight[c][0].waiting = 0;
+          flight[c][0].finished = 1;
+          ls_wb_go[c] = 1'b0;
+          random_loads++;
+        end
+      end
+
+      // issue
+      if (!stopping && $urandom % 4 != 0) begin
+        int c = $urandom % Ctx;
+        bit blocked = flight[c].size() >= 4 || fl_kill_young[c] || cm_valid[c];
+        foreach (flight[c][i]) if (flight[c][i].waiting || !flight[c][i].passed) blocked = 1;
+        if (!blocked) begin
+          op_t o;
+          bit  store = ($urandom % 2 == 1) && sb_free_cnt[c*3+:3] != 0;
+          o.addr = private_addr(c);
+          o.op = random_op(o.addr, store);
+          o.seq = next_seq[c];
+          o.passed = 0;
+          o.waiting = 0;
+          o.finished = 0;
+          next_seq[c] = next_seq[c] + 1;
+          ls_valid = 1'b1;
+          ls_ctx = 2'(c);
+          ls_seq = o.seq;
+          ls_op = o.op;
+          ls_cmo = 1'b0;
+          ls_base = o.addr & ~32'hF;
+          ls_imm = o.addr & 32'hF;
+          ls_wdata = $urandom;
+          ls_primary = primary_valid && primary_ctx == 2'(c);
+          if (store) model_store(c, o.seq, o.op, o.addr, ls_wdata);
+          else o.want = model_load(c, o.op, o.addr);
+          flight[c].push_back(o);
+          in_ex2  = 1;
+          ex2_ctx = c;
+        end
+      end
+    end
+    @(negedge clk);
+    ls_valid = 1'b0;
+    cm_valid = '0;
+    fl_kill_all = '0;
+    fl_kill_young = '0;
+    ls_wb_go = '0;
+    drain();
+  endtask
+
+  // dma traffic in the background on words of its own in the same banks
+  bit dma_background = 0;
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (dma_background && $urandom % 3 == 0) begin
+        automatic logic [31:0] a = Tcm + 32'h600 + ($urandom % 2) * 4;
+        automatic logic [ 3:0] strb = ($urandom % 2 == 1) ? 4'hF : 4'($urandom % 15 + 1);
+        dma_access($urandom % 2 == 1, a, $urandom, strb);
+      end
+    end
+  end
+
+  task automatic check_words(logic [31:0] base, int unsigned words);
+    for (int w = 0; w < words; w++) dma_access(0, base + w * 4, 32'd0, 4'd0);
+  endtask
+
+  int lost;
+
+  initial begin
+    for (int c = 0; c < Ctx; c++) begin
+      resv_valid[c] = 0;
+      resv_gran[c] = '1;
+      last_dwr_time[c] = 0;
+      first_dr_time[c] = 0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // known contents for the words the test reads
+    for (int w = 0; w < 512; w++) dma_access(1, Tcm + w * 4, $urandom, 4'hF);
+
+    // forwarding, alignment and the partial-overlap wait
+    ex(0, 1, `DKD_LSU_SW, Tcm + 32'h100, 32'h1122_3344);
+    expect_done("sw");
+    if (r_free[2:0] != 3 || r_free[5:3] != 4) $fatal(1, "free count in ex2 %h", r_free);
+    @(negedge clk);
+    if (sb_free_cnt[2:0] != 3) $fatal(1, "free count %0d", sb_free_cnt[2:0]);
+    ex(0, 2, `DKD_LSU_LW, Tcm + 32'h100);
+    expect_done("lw forwarded from an uncommitted store");
+    commit(0, 1);
+    commit(0, 2);
+    drain();
+    ex(0, 3, `DKD_LSU_LB, Tcm + 32'h101);
+    expect_done("lb");
+    ex(0, 4, `DKD_LSU_LH, Tcm + 32'h102);
+    expect_done("lh");
+    ex(0, 5, `DKD_LSU_SB, Tcm + 32'h103, 32'h80);
+    ex(0, 6, `DKD_LSU_LB, Tcm + 32'h103);
+    expect_done("lb forwarded");
+    ex(0, 7, `DKD_LSU_LBU, Tcm + 32'h103);
+    expect_done("lbu forwarded");
+    ex(0, 8, `DKD_LSU_LHU, Tcm + 32'h102);
+    expect_wait("lhu partial overlap");
+    commit(0, 5);
+    commit(0, 6);
+    commit(0, 7);
+    go(0, `DKD_LSU_LHU, Tcm + 32'h102);
+    commit(0, 8);
+    ex(0, 9, `DKD_LSU_LW, Tcm + 32'h100);
+    expect_done("lw merged");
+    ex(1, 1, `DKD_LSU_LW, Tcm + 32'h100);
+    expect_done("another context sees the drained store");
+
+    // faults
+    ex(0, 10, `DKD_LSU_LW, Tcm + 32'h102);
+    ex(0, 10, `DKD_LSU_SH, Tcm + 32'h101);
+    ex(0, 10, `DKD_LSU_LW, 32'h0000_0100);
+    ex(0, 10, `DKD_LSU_SW, 32'h8000_0000);
+    ex(0, 10, `DKD_LSU_LR, Dev);
+    ex(0, 10, `DKD_LSU_SC, Dev);
+    ex(0, 10, `DKD_LSU_SC, Tcm + 32'h102);
+    ex(0, 10, `DKD_LSU_LW, 32'h3000_0000);
+    ex(0, 10, `DKD_CMO_DFLUSH, 32'h8000_0000, 0, 1);
+
+    // the youngest overlapping entry wins
+    ex(0, 11, `DKD_LSU_SW, Tcm + 32'h500, 32'h1111_1111);
+    ex(0, 12, `DKD_LSU_SW, Tcm + 32'h500, 32'h2222_2222);
+    ex(0, 13, `DKD_LSU_LW, Tcm + 32'h500);
+    expect_done("youngest full match");
+    ex(0, 14, `DKD_LSU_SB, Tcm + 32'h502, 32'h33);
+    ex(0, 15, `DKD_LSU_LB, Tcm + 32'h502);
+    expect_done("youngest byte");
+    ex(0, 0, `DKD_LSU_LW, Tcm + 32'h500);
+    expect_wait("youngest partial");
+    for (int s = 11; s < 16; s++) commit(0, 4'(s));
+    go(0, `DKD_LSU_LW, Tcm + 32'h500);
+    commit(0, 0);
+    $display("forwarding and faults done");
+
+    // device store then load, the read waits for the write response
+    ex(1, 2, `DKD_LSU_SW, Dev + 32'h10, 32'hDEAD_BEEF);
+    commit(1, 2);
+    ex(1, 3, `DKD_LSU_LW, Dev + 32'h10);
+    expect_wait("device lw");
+    go(1, `DKD_LSU_LW, Dev + 32'h10);
+    if (first_dr_time[1] <= last_dwr_time[1]) $fatal(1, "device read overtook the write response");
+    commit(1, 3);
+
+    // a flush after the read is presented does not cancel it
+    ex(1, 4, `DKD_LSU_LH, Dev + 32'h12);
+    expect_wait("device lh");
+    fork
+      go(1, `DKD_LSU_LH, Dev + 32'h12);
+      begin
+        while (!dr_valid) @(negedge clk);
+        fl_kill_all[1] = 1'b1;
+        @(negedge clk);
+        fl_kill_all[1] = 1'b0;
+      end
+    join
+
+    // an error response gives a precise load fault
+    ex(1, 5, `DKD_LSU_LW, {ErrorPage, 12'h004});
+    expect_wait("device lw with error");
+    go(1, `DKD_LSU_LW, {ErrorPage, 12'h004});
+
+    // a flush before go cancels a waiting device read
+    ex(1, 6, `DKD_LSU_LW, Dev + 32'h10);
+    expect_wait("device lw killed");
+    kill(1, 0, 5);
+    @(negedge clk);
+    ls_wb_go[1] = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (dr_valid || ls_wb_done[1]) $fatal(1, "killed device read went out");
+    end
+    ls_wb_go[1] = 1'b0;
+    $display("device path done");
+
+    // device write error
+    fork
+      begin
+        ex(2, 1, `DKD_LSU_SB, {ErrorPage, 12'h003}, 32'h5A);
+        commit(2, 1);
+      end
+      begin
+        while (!buserr_set) @(posedge clk);
+        if (buserr_ctx !== 2 || buserr_addr !== {ErrorPage, 12'h003})
+          $fatal(1, "bus error context %0d address %h", buserr_ctx, buserr_addr);
+      end
+    join
+
+    // system registers
+    ex(3, 1, `DKD_LSU_SW, Sys + 32'h8, 32'h1234_5678);
+    commit(3, 1);
+    ex(3, 2, `DKD_LSU_LH, Sys + 32'hA);
+    expect_wait("system lh");
+    go(3, `DKD_LSU_LH, Sys + 32'hA);
+    commit(3, 2);
+    ex(3, 5, `DKD_LSU_SB, Sys + 32'h9, 32'hAB);
+    ex(3, 6, `DKD_LSU_SH, Sys + 32'h12, 32'hCDEF);
+    commit(3, 5);
+    commit(3, 6);
+    ex(3, 7, `DKD_LSU_LW, Sys + 32'h8);
+    expect_wait("system lw");
+    go(3, `DKD_LSU_LW, Sys + 32'h8);
+    commit(3, 7);
+    ex(3, 8, `DKD_LSU_LW, Sys + 32'h10);
+    go(3, `DKD_LSU_LW, Sys + 32'h10);
+    commit(3, 8);
+    drain();
+    $display("system registers done");
+
+    // lr and sc
+    ex(1, 7, `DKD_LSU_SW, Tcm + 32'h200, 32'h42);
+    commit(1, 7);
+    drain();
+    ex(1, 8, `DKD_LSU_LR, Tcm + 32'h200);
+    expect_done("lr");
+    commit(1, 8);
+    ex(1, 9, `DKD_LSU_SC, Tcm + 32'h200, 32'h99);
+    expect_wait("sc");
+    go(1, `DKD_LSU_SC, Tcm + 32'h200, 32'h99);
+    commit(1, 9);
+    ex(1, 10, `DKD_LSU_LW, Tcm + 32'h200);
+    expect_done("lw after sc");
+    ex(1, 11, `DKD_LSU_SC, Tcm + 32'h200, 32'h77);
+    go(1, `DKD_LSU_SC, Tcm + 32'h200, 32'h77);
+    commit(1, 11);
+    ex(1, 12, `DKD_LSU_LR, Tcm + 32'h200);
+    commit(1, 12);
+    ex(2, 2, `DKD_LSU_SH, Tcm + 32'h20E, 32'h1);
+    commit(2, 2);
+    drain();
+    ex(1, 13, `DKD_LSU_SC, Tcm + 32'h200, 32'h55);
+    go(1, `DKD_LSU_SC, Tcm + 32'h200, 32'h55);
+    commit(1, 13);
+    ex(1, 14, `DKD_LSU_LW, Tcm + 32'h200);
+    expect_done("a failed sc writes nothing");
+    ex(1, 15, `DKD_LSU_LR, Tcm + 32'h200);
+    commit(1, 15);
+    dma_access(1, Tcm + 32'h20C, 32'h0, 4'h1);
+    ex(1, 0, `DKD_LSU_SC, Tcm + 32'h200, 32'h55);
+    go(1, `DKD_LSU_SC, Tcm + 32'h200, 32'h55);
+    commit(1, 0);
+    ex(1, 1, `DKD_LSU_LW, Tcm + 32'h200);
+    expect_done("lw after failed sc");
+    $display("lr and sc done");
+
+    // fence waits for the device write response
+    b_delay = 30;
+    ex(3, 3, `DKD_LSU_SW, Dev + 32'h20, 32'h1);
+    commit(3, 3);
+    ex(3, 4, `DKD_LSU_FENCE, 0);
+    expect_wait("fence");
+    go(3, `DKD_LSU_FENCE, 0);
+    if (last_dwr_time[3] == 0 || cycle < last_dwr_time[3])
+      $fatal(1, "fence completed before the write response");
+    if (!dev_wr_idle[3]) $fatal(1, "fence done with writes outstanding");
+    commit(3, 4);
+    b_delay = 6;
+
+    // flushed stores never drain
+    ex(0, 11, `DKD_LSU_SW, Tcm + 32'h300, 32'h1111_1111);
+    commit(0, 11);
+    drain();
+    ex(0, 12, `DKD_LSU_SW, Tcm + 32'h300, 32'h2222_2222);
+    kill(0, 0, 11);
+    ex(0, 12, `DKD_LSU_SB, Tcm + 32'h301, 32'h33);
+    kill(0, 1, 0);
+    drain();
+    ex(0, 12, `DKD_LSU_LW, Tcm + 32'h300);
+    expect_done("killed stores never drain");
+    check_words(Tcm + 32'h300, 1);
+    $display("flush done");
+
+    // a secondary load that loses its bank to the primary drain retries from wb
+    ex(2, 2, `DKD_LSU_SW, Tcm + 32'h440, 32'hCAFE);
+    commit(2, 2);
+    drain();
+    lost = 0;
+    for (int n = 0; n < 8 && lost == 0; n++) begin
+      for (int k = 0; k < 4; k++) ex(0, 4'(k), `DKD_LSU_SW, Tcm + 32'h400 + k * 16, 32'hA0 + k);
+      fork
+        for (int k = 0; k < 4; k++) commit(0, 4'(k));
+        begin
+          repeat (n) @(negedge clk);
+          ex(2, 3, `DKD_LSU_LW, Tcm + 32'h440);
+          if (r_wait) begin
+            lost++;
+            go(2, `DKD_LSU_LW, Tcm + 32'h440);
+          end
+          commit(2, 3);
+        end
+      join
+      drain();
+    end
+    if (lost == 0) $fatal(1, "the secondary load never lost its bank");
+    ex(2, 4, `DKD_LSU_LW, Tcm + 32'h430);
+    expect_done("load after the retried load");
+    $display("bank loss done");
+
+    // random traffic on the primary and three secondaries, with flushes and dma
+    dma_background = 1;
+    random_phase(6000, 3);
+    primary_ctx = 2;
+    random_phase(6000, 0);
+    primary_valid = 1'b0;
+    random_phase(4000, 5);
+    dma_background = 0;
+    do @(negedge clk); while (dma_req);
+    check_words(Tcm + 32'h400, 64);
+    check_words(Tcm + 32'h600, 2);
+    if (random_waits == 0 || random_kills == 0 || dma_checks == 0)
+      $fatal(1, "random traffic missed waits, flushes or dma reads");
+    $display("random loads %0d, of them waited %0d, flushes %0d, dma reads %0d", random_loads,
+             random_waits, random_kills, dma_checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
