@@ -3,7 +3,7 @@
   test_begin
 
 .equ DONE1, DKD_DEV_BASE + 0x2100
-.equ LOOPS, 160
+.equ LOOPS, 400
 
 # context 1 is started at 0x100 by the testbench
   .section .text.boot, "ax"
@@ -62,19 +62,27 @@ test_main:
   pkt "addi s8, x0, 2000", "addi s7, x0, 0", "accclr acc3"
   pkt "addi t1, x0, 0"
 
-# each round moves the primary role to context 1 through the csr, back
-# through the system register, then to free context 2 and back
+# each round moves the primary role to context 1 and back through the system
+# register, which context 0 keeps issuing behind, so the move lands while a
+# packet is partly issued. it then moves through the csr, to free context 2
+# and back
 primary_loop:
   busy_round
   pkt "addi a1, x0, 1", "addi s7, s7, 1"
-  pkt nop, nop, nop, "csrw primary, a1"
+  pkt nop, nop, nop, "sw a1, DKD_SR_PRIMARY(s0)"
   busy_round
+  pkt nop, nop, nop, "lw a2, DKD_SR_PRIMARY(s0)"
+  pkt nop, nop, nop, "bne a2, a1, wrong_primary"
   pkt nop, nop, nop, "csrr a2, primary"
   pkt nop, nop, nop, "bne a2, a1, wrong_primary"
   pkt nop, nop, nop, "sw x0, DKD_SR_PRIMARY(s0)"
   busy_round
   pkt nop, nop, nop, "lw a2, DKD_SR_PRIMARY(s0)"
   pkt nop, nop, nop, "bne a2, x0, wrong_primary"
+  pkt nop, nop, nop, "csrw primary, a1"
+  busy_round
+  pkt nop, nop, nop, "csrrw a2, primary, x0"
+  pkt nop, nop, nop, "bne a2, a1, wrong_primary"
   pkt "addi a1, x0, 2"
   pkt nop, nop, nop, "csrw primary, a1"
   .rept 4
