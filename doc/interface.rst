@@ -96,7 +96,10 @@ The TCM banks serve the DMA after the core. In the D-TCM the order is the
 primary's load, the primary's store drain, secondary loads, DMA, then
 secondary store drains, with DMA given the bank over a secondary drain at least
 every other cycle that it waits. In the I-TCM DMA takes a bank in a cycle in
-which neither fetch port uses it.
+which neither fetch port uses it. A primary that fetches from one I-TCM bank
+in every cycle, as a loop of a single packet does, holds off DMA to that bank
+for as long as it runs, because the primary's timing never depends on DMA.
+Software parks such a context in WFI instead of a one-packet loop.
 
 APB slave
 ---------
@@ -151,7 +154,11 @@ Interrupt sources
 ``irq_src`` is sampled every cycle. A level source is pending while its
 sampled level is 1. An edge source becomes pending on a rising edge and stays
 pending until its entry is taken or software clears it through
-``INTC_PEND_LO`` or ``INTC_PEND_HI``. For each context the controller presents
+``INTC_PEND_LO`` or ``INTC_PEND_HI``. The pending bit of an edge source is cleared in the cycle in
+which the entry for it is taken, the cycle in which fetch is redirected to the
+vector, and an edge sampled in that cycle or later makes it pending again. An
+entry that waits for a device read of its context therefore merges every edge
+that arrives during the wait. For each context the controller presents
 the enabled pending source routed to it with the highest priority above the
 context's threshold and above its current level, the lowest source number
 winning among equal priorities. The latency from the cycle in which a source
