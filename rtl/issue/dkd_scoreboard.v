@@ -60,9 +60,8 @@ module dkd_scoreboard (
       wire is_load = (fu == `DKD_FU_LSU) && (op == `DKD_LSU_LB || op ==
       `DKD_LSU_LH
       || op == `DKD_LSU_LW || op == `DKD_LSU_LBU || op == `DKD_LSU_LHU || op == `DKD_LSU_LR);
-      wire is_acc_read = (fu == `DKD_FU_MAC) && (op == `DKD_MAC_ACCR || op ==
-      `DKD_MAC_ACCRH
-      || op == `DKD_MAC_ACCEXT);
+      // every mac-unit op that writes rd does so from ex2, the halved accext included
+      wire is_acc_read = (fu == `DKD_FU_MAC);
       wire [NReg-1:0] rd_onehot = {{(NReg - 1) {1'b0}}, 1'b1} << rd;
 
       assign op_valid[k] = uop[`DKD_UOP_V];
