@@ -1,0 +1,144 @@
+Load/store pipeline model
+=========================
+
+The ordering and replay rules of the D-TCM load/store path are checked with a
+Murphi model, ``model/lsu_pipe.m``, that follows the RTL cycle by cycle.
+``model/run.sh`` builds every configuration with rumur, compiles the verifier
+with ``-O2 -mcx16`` and fails when a configuration reports an error or a
+deadlock, or runs longer than five minutes.
+
+Model
+-----
+
+The model has two contexts, a primary (context 0) and a secondary
+(context 1), one D-TCM bank with one or two words, and the DMA port. A word
+has two byte lanes, and each store, SC or DMA write puts one data bit on every
+lane it writes. Each context has a store buffer of two entries and a waiting
+operation unit. Slot 3 carries at most one operation per cycle, so the model
+keeps a single EX1, EX2 and WB register.
+
+One rule is one clock cycle. Its parameters choose the operation that enters
+EX1, a new DMA request and the environment's commit and flush for the cycle.
+The cycle then runs in the order of the RTL:
+
+#. flush of the context by the environment (kill all), and of the younger
+   operations of a context whose load enters its wait at WB,
+#. commit of store-buffer entries,
+#. bank requests and the fixed-priority arbitration with the DMA and drain
+   turns,
+#. the bank access, with the read-modify-write state of each drain and of DMA
+   (read, keep, restart when another writer wrote the word),
+#. reservations,
+#. the EX2 answer (forwarding from the youngest matching entry, bank data or
+   wait), the waiting-operation state machine and the retry port,
+#. the store buffer update and the pipeline advance.
+
+Every configuration bounds the number of operations each source may issue.
+When all of them are done and the pipeline and buffers are empty, the model
+restarts from reset, so that any other state in which nothing can move is
+reported as a deadlock.
+
+Checks
+------
+
+========================= ===================================================================
+Check                     Rule
+========================= ===================================================================
+no write lost             every lane of the bank equals a ghost copy that takes the lanes
+                          of each write in the cycle the write is performed
+load value                a load returns, on each lane it reads, the ghost memory at its
+                          bank read overlaid with the context's own older stores that
+                          have not drained, oldest first (checked for EX2 forwarding,
+                          EX2 bank data and the retry from WB)
+primary never delayed     the primary's load is granted in EX1, and its drain is granted
+                          whenever the primary has no load or retry on the bank
+primary load waits        only on a partial overlap with its own store buffer
+SC                        an SC writes only while the ghost reservation, set by the LR's
+                          bank read and cleared by every write of another context or of
+                          DMA to the word, is intact
+progress                  in the progress configuration, the secondary drain, the
+                          secondary retry and DMA each finish within ``BOUND`` cycles in
+                          which the primary does not use the bank
+no deadlock               rumur's deadlock detection
+========================= ===================================================================
+
+Configurations
+--------------
+
+=========== ===== ====== ======================== ========= ========
+Name        Words Values Operations (P / S / DMA) States    Time (s)
+=========== ===== ====== ======================== ========= ========
+pipe_w1     1     2      1 / 2 / 1                277,437   73
+pipe_w2     2     2      0 / 2 / 1                144,153   78
+pipe_fwd    1     2      0 / 4 / 0                70,425    16
+progress    1     1      0 / 4 / 2                266,891   73
+=========== ===== ====== ======================== ========= ========
+
+Times are for one run on an eight-core machine with rumur's default thread
+count, and the whole script, compiles included, takes about five minutes. Every configuration passes. Two faults put into copies of the model
+are caught: a read-modify-write that ignores the other writer's store fails
+"no write lost" in pipe_w1, and forwarding from the oldest matching entry fails
+the forwarded load value in pipe_fwd.
+
+The progress configuration uses a single data value and ``BOUND`` = 12.
+Secondary choices are loads of lane 0 or the whole word, stores of either lane
+or the whole word, LR and SC. The primary loads whole words and stores lane 1
+or the whole word. DMA reads, writes lane 0 or writes the whole word.
+
+Decisions
+---------
+
+* The primary commits every packet at WB because it issues whole packets. A
+  secondary store may stay uncommitted for any number of cycles, as a split
+  packet allows, but it commits at the latest when the next operation of its
+  context reaches WB.
+* LR and SC are serial, so they issue only when their context has nothing in
+  EX1 to WB, no waiting operation and no uncommitted entry, and nothing of the
+  context issues behind them until they leave WB.
+* A context issues again from the cycle after its waiting operation is done.
+  The RTL needs at least two more cycles, so the model allows more
+  interleavings than the RTL has.
+* The reservation is taken at the LR's bank read, also when the LR is flushed
+  afterwards, as the RTL does. The ghost reservation follows the same rule, so
+  the check covers clearing by other writers and not the pairing of SC with a
+  committed LR.
+* Load data is compared at the bank read or forwarding point, which is where
+  the RTL fixes the value.
+
+Left out
+--------
+
+* Device and system-register accesses, FENCE and faults.
+* More than one bank, so a write to another word of the same 16-byte granule
+  in the same cycle as an LR read or SC write is not covered.
+* Interrupt flushes of the primary and the ``ls_wb_go`` hold while an
+  interrupt is pending.
+* Round-robin between several secondaries, and primary-select changes.
+* Unbounded operation streams. The operation budgets keep each configuration
+  under five minutes, so the progress check shows the local bound of every
+  turn and not freedom from starvation over any length of traffic. Forwarding
+  between two buffered stores needs three secondary operations and is covered
+  by pipe_fwd only, without the primary or DMA. A DMA
+  stream that keeps writing the word of a secondary read-modify-write makes
+  that drain restart each time and is not bounded by the RTL.
+
+Counterexamples
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failed check
+     - Trace
+     - Cause and fix
+     - Directed case
+   * - secondary drain starved
+     - A secondary drain of a partial store waits while secondary loads take
+       the bank in every cycle that DMA does not.
+     - Secondary loads and retries ranked above secondary drains with no turn,
+       so a steady stream of them starved every drain of the bank. A secondary
+       drain now wins over secondary loads at least every other cycle in which
+       both want the bank.
+     - ``dma_turn_round(1)`` in the D-TCM unit testbench: secondary loads and
+       retries in every cycle with drains and DMA on one bank, each drain done
+       within 60 cycles.
