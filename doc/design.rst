@@ -192,8 +192,8 @@ Registers, bypass       Private to each context.
 Fetch                   Port P serves only the primary and wins every I-TCM bank conflict.
 Branch predictor        Separate halves for port P and port S.
 Divider                 A primary divide starts at once, a secondary divide is parked.
-D-TCM banks             The primary's load, then the primary's drain, then secondary
-                        loads, DMA and secondary drains.
+D-TCM banks             The primary's load, then the primary's drain, then DMA and
+                        the secondaries, taking turns.
 AXI read IDs            One read ID is reserved for the primary's device reads.
 Write ports             A late divide result of context c uses only bank c.
 ======================= ==================================================================
@@ -213,7 +213,10 @@ sub-word write, from a store or from DMA, is a read-modify-write. When a
 higher-priority access takes the bank between the read and the write, the
 read-modify-write keeps its read word and writes in the next cycle the bank is
 free to it. It starts again from its read only if another writer wrote the same
-word in between.
+word in between. The order on a bank and the turns between DMA, secondary
+loads and secondary drains are given with the AXI slave in the interface
+description. The rules of the D-TCM pipeline are model-checked, as the load/store
+pipeline model description says.
 
 Each context has a four-entry store buffer. A store issues only when its
 context has a free entry. It enters the buffer in EX2 as an uncommitted entry,

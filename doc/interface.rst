@@ -92,10 +92,14 @@ stored beside each operation. Responses are OKAY. An address outside both TCM
 ranges answers DECERR, after all the W beats of a write burst have been taken.
 One read burst and one write burst are in progress at a time.
 
-The TCM banks serve the DMA after the core. In the D-TCM the order is the
-primary's load, the primary's store drain, secondary loads, DMA, then
-secondary store drains, with DMA given the bank over a secondary drain at least
-every other cycle that it waits. In the I-TCM DMA takes a bank in a cycle in
+The TCM banks serve the DMA after the primary. In each D-TCM bank the
+primary's load, its retried load and then its store drain or SC.W write come
+first, and never wait for DMA or a secondary. DMA comes next when its turn bit
+is set or no secondary wants the bank, and the turn passes to the loser
+whenever DMA and a secondary compete, so in the cycles the primary leaves free
+DMA loses at most once in a row. Secondary drains and secondary loads take
+turns in the same way among themselves, round-robin over the contexts. A
+secondary load that loses its bank is retried from WB. In the I-TCM DMA takes a bank in a cycle in
 which neither fetch port uses it. A primary that fetches from one I-TCM bank
 in every cycle, as a loop of a single packet does, holds off DMA to that bank
 for as long as it runs, because the primary's timing never depends on DMA.
