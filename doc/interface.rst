@@ -149,8 +149,17 @@ Offset      Name              Access Reset        Content
 =========== ================= ====== ============ ===========================================================
 
 The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
-WFI and 4 halted. After reset context 0 is running, or halted when
-``boot_run`` is 0, and the other contexts are free. The counters wrap.
+WFI and 4 halted. After reset context 0 is running, or halted with ``DBG_PC``
+at ``boot_addr`` when ``boot_run`` is 0, and the other contexts are free. The
+counters wrap.
+
+A halt request to a free context halts it at once. The host starts a context
+by halting it, writing ``DBG_PC`` and resuming it, which is also how a free
+context is given work while the thread operations are not available. A write
+to ``DBG_PC`` of a context that is not halted is ignored.
+
+A core load from an unmapped system register offset raises a load access
+fault. A core store to an unmapped or read-only system register is ignored.
 
 Interrupt sources
 -----------------

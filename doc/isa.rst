@@ -70,7 +70,8 @@ with these exceptions and additions:
 * MRET and WFI are supported. Other SYSTEM encodings with funct3 = 0 are
   illegal. MRET and WFI in U mode are illegal.
 * LR.W and SC.W (opcode ``0x2F``, funct5 ``00010`` and ``00011``, funct3 ``010``)
-  are supported on the D-TCM. LR.W requires rs2 = 0. The aq and rl bits are
+  are supported on the D-TCM, and raise a load or store access fault
+  elsewhere. LR.W requires rs2 = 0. The aq and rl bits are
   ignored. SC.W writes 0 to rd on success and 1 on failure. Every other AMO is
   illegal.
 * Compressed instructions are not supported.
@@ -213,7 +214,9 @@ Number Name      Access Content
 In U mode only ``cycle``, ``instret`` and their high words can be read. A write
 to a read-only CSR is illegal, except CSRRS and CSRRC with rs1 = ``x0`` or a
 zero immediate, which do not write. A CSR write takes effect when its packet
-commits.
+commits. A write to ``mcycle`` or ``minstret`` replaces the increment of its
+own cycle, so the packet that writes ``minstret`` is not counted. ``MPP`` holds
+only M (11) and U (00), and a write of any other value is stored as U.
 
 Traps
 -----
@@ -244,7 +247,7 @@ enters M mode. MRET restores the privilege from ``MPP``, sets ``MIE`` from
 Interrupts
 ----------
 
-An interrupt has ``mcause`` = 0x80000000 + code. Source n of the interrupt
+An interrupt has ``mcause`` = 0x80000000 + code and ``mtval`` = 0. Source n of the interrupt
 controller has code 16 + n. The scheduler local interrupt has code 80 and the
 bus-write-error local interrupt code 81. In direct mode every trap and
 interrupt goes to the ``mtvec`` base. In vectored mode an interrupt goes to
@@ -253,9 +256,12 @@ base + 64 x code, four packets per vector, and an exception goes to the base.
 An interrupt is taken by a context when the context is running, its
 ``mstatus.MIE`` is set (or it is in U mode), and the ``mie`` bit of the
 interrupt is set. It is taken at a packet boundary, and ``mepc`` holds the
-oldest packet of the context that has not committed. Entry also sets the
-previous level in ``level`` to the current level and the current level to the
-source priority, and MRET restores the current level from the previous one.
+oldest packet of the context that has not committed. An interrupt entry also
+sets the previous level in ``level`` to the current level and the current
+level to the source priority (a local interrupt keeps the current level).
+Exception entry leaves ``level`` alone. MRET always sets the current level to
+the previous one, so a handler that can take an exception saves and restores
+``level`` together with ``mepc``.
 Local interrupts are taken ahead of the controller's sources. An external
 interrupt is pending for a context (``mip`` bit 11) when the controller has an
 enabled source routed to it above its threshold and current level.
