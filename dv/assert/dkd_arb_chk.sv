@@ -8,6 +8,7 @@ module dkd_arb_chk #(
     input logic                   rst_n,
     input logic [       NREQ-1:0] req,
     input logic [NREQ*PRIO_W-1:0] prio,
+    input logic [       NREQ-1:0] boost,
     input logic [       NGNT-1:0] free,
     input logic [  NGNT*NREQ-1:0] gnt
 );
@@ -30,7 +31,8 @@ module dkd_arb_chk #(
     req_cnt  = $countones(req);
   end
 
-  // free cycles lost since the last grant, restarted when the base priorities change
+  // free cycles lost since the last grant, restarted when the base priorities change,
+  // leaving out the cycles in which a boosted requester was granted
   logic [7:0] wait_reg[NREQ];
   logic [NREQ*PRIO_W-1:0] prio_reg;
 
@@ -38,7 +40,8 @@ module dkd_arb_chk #(
     prio_reg <= prio;
     for (int i = 0; i < NREQ; i++) begin
       if (!rst_n || won[i] || !req[i] || prio != prio_reg) wait_reg[i] <= 8'd0;
-      else if (free != '0 && wait_reg[i] != 8'hFF) wait_reg[i] <= wait_reg[i] + 8'd1;
+      else if (free != '0 && (won & boost) == '0 && wait_reg[i] != 8'hFF)
+        wait_reg[i] <= wait_reg[i] + 8'd1;
     end
   end
 
@@ -50,6 +53,9 @@ module dkd_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) granted == $countones(won));
   a_to_req :
   assert property (@(posedge clk) disable iff (!rst_n) (won & ~req) == '0);
+  a_boost_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (won & ~boost) != '0 |-> (req & boost & ~won) == '0);
 
   generate
     for (genvar g = 0; g < NGNT; g++) begin : g_gnt
@@ -76,6 +82,7 @@ bind dkd_arb dkd_arb_chk #(
     .rst_n(rst_n),
     .req  (req),
     .prio (prio),
+    .boost(boost),
     .free (free),
     .gnt  (gnt)
 );

@@ -18,6 +18,8 @@ module dkd_merge_chk #(
     input logic [               NCTX*3-1:0] sb_free_cnt,
     input logic [                 NCTX-1:0] ctx_serial_busy,
     input logic [                 NCTX-1:0] irq_hold,
+    input logic [                 NCTX-1:0] irq_ack,
+    input logic [                 NCTX-1:0] boost_reg,
     input logic [           `DKD_NSLOT-1:0] is_valid,
     input logic [         `DKD_NSLOT*2-1:0] is_ctx,
     input logic [         `DKD_NSLOT*2-1:0] is_pos,
@@ -78,6 +80,7 @@ module dkd_merge_chk #(
   logic [NCTX-1:0] prev_issue_reg;
   logic [NCTX-1:0] store1_reg;
   logic [NCTX-1:0] store2_reg;
+  logic [NCTX-1:0] boosted_reg;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NCTX; c++) begin
@@ -87,7 +90,10 @@ module dkd_merge_chk #(
         prev_issue_reg[c] <= 1'b0;
         store1_reg[c] <= 1'b0;
         store2_reg[c] <= 1'b0;
+        boosted_reg[c] <= 1'b0;
       end else begin
+        if (irq_ack[c]) boosted_reg[c] <= 1'b1;
+        else if (mg_head_pop[c]) boosted_reg[c] <= 1'b0;
         if (kill[c] || mg_head_pop[c]) done_reg[c] <= 4'b0000;
         else done_reg[c] <= done_reg[c] | now_mask[c];
         if (fl_kill_young[c]) seq_reg[c] <= fl_seq[c*SeqW+:SeqW] + 1'b1;
@@ -169,6 +175,9 @@ module dkd_merge_chk #(
       a_serial :
       assert property (@(posedge clk) disable iff (!rst_n)
           ctx_now[c] && first_now[c] && serial_pkt[c] |-> !ctx_serial_busy[c] && !prev_issue_reg[c]);
+      // boost from an interrupt entry to the end of the next packet's issue
+      a_boost :
+      assert property (@(posedge clk) disable iff (!rst_n) boost_reg[c] == boosted_reg[c]);
       a_store :
       assert property (@(posedge clk) disable iff (!rst_n)
           ctx_now[c] && first_now[c] && store_pkt[c]
@@ -196,6 +205,8 @@ bind dkd_merge dkd_merge_chk #(
     .sb_free_cnt      (sb_free_cnt),
     .ctx_serial_busy  (ctx_serial_busy),
     .irq_hold         (irq_hold),
+    .irq_ack          (irq_ack),
+    .boost_reg        (boost_reg),
     .is_valid         (is_valid),
     .is_ctx           (is_ctx),
     .is_pos           (is_pos),

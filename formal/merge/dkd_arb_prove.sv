@@ -2,11 +2,13 @@ module dkd_arb_prove #(
     parameter integer NREQ   = 4,
     parameter integer NGNT   = 1,
     parameter integer PRIO_W = 4,
-    parameter integer AGE_W  = 5
+    parameter integer AGE_W  = 5,
+    parameter integer BOOST  = 1
 ) (
     input wire            clk,
     input wire            rst_n,
     input wire [NREQ-1:0] req,
+    input wire [NREQ-1:0] boost_in,
     input wire [NGNT-1:0] free
 );
 
@@ -18,6 +20,7 @@ module dkd_arb_prove #(
   (* anyconst *)reg  [NREQ*PRIO_W-1:0] prio;
 
   wire [  NGNT*NREQ-1:0] gnt;
+  wire [       NREQ-1:0] boost = (BOOST != 0) ? boost_in : {NREQ{1'b0}};
 
   dkd_arb #(
       .NREQ  (NREQ),
@@ -29,6 +32,7 @@ module dkd_arb_prove #(
       .rst_n(rst_n),
       .req  (req),
       .prio (prio),
+      .boost(boost),
       .free (free),
       .gnt  (gnt)
   );
@@ -37,9 +41,11 @@ module dkd_arb_prove #(
   always @(posedge clk) init_reg <= 1'b0;
   always @(*) if (init_reg) assume (!rst_n);
 
-  // free cycles a requester has lost since it last issued or stopped asking
-  reg  [WaitW-1:0] wait_reg[0:NREQ-1];
+  // free cycles a requester has lost since it last issued or stopped asking, leaving
+  // out the cycles in which a boosted requester was granted
+  reg  [WaitW-1:0] wait_reg                   [0:NREQ-1];
   wire [ NREQ-1:0] won;
+  wire             boost_won = |(won & boost);
 
   genvar i;
   generate
@@ -52,17 +58,26 @@ module dkd_arb_prove #(
       always @(posedge clk) begin
         if (!rst_n || won[i] || !req[i]) begin
           wait_reg[i] <= {WaitW{1'b0}};
-        end else if (|free && wait_reg[i] != WaitMax) begin
+        end else if (|free && !boost_won && wait_reg[i] != WaitMax) begin
           wait_reg[i] <= wait_reg[i] + 1'b1;
         end
       end
+`ifndef DKD_ARB_ORDER
       always @(posedge clk) begin
         if (!init_reg && rst_n) begin
           assert (wait_reg[i] <= Bound);
         end
       end
+`endif
     end
   endgenerate
+
+  // a requester without boost is granted only when every boosted requester is
+  always @(*) begin
+    if (!init_reg && |(won & ~boost)) begin
+      assert ((req & boost & ~won) == {NREQ{1'b0}});
+    end
+  end
 
   // grants go only to requesters, one per free slot
   generate

@@ -6,10 +6,10 @@ module dkd_merge_iso_prove (
     input wire         primary_valid,
     input wire [  1:0] prim_head_valid,
     input wire [ 67:0] prim_head_fields,
-    input wire [ 21:0] prim_events,
+    input wire [ 22:0] prim_events,
     input wire [  1:0] sec_head_valid,
     input wire [135:0] sec_head_fields,
-    input wire [ 43:0] sec_events
+    input wire [ 45:0] sec_events
 );
 
   localparam integer C = 2;
@@ -17,7 +17,7 @@ module dkd_merge_iso_prove (
   localparam integer U = `DKD_UOP_W;
   localparam integer SeqW = `DKD_SEQ_W;
   localparam integer PredW = `DKD_PRED_W;
-  localparam integer EvW = 22;
+  localparam integer EvW = 23;
 
   reg init_reg = 1'b1;
   always @(posedge clk) init_reg <= 1'b0;
@@ -59,7 +59,7 @@ module dkd_merge_iso_prove (
   // per copy and context, head and event inputs, shared for the primary context. Heads
   // are free every cycle, which covers every fetch behaviour. Event
   // bits: kill all, kill young, redirect, issue enable, fl_seq, sb_free_cnt, div_busy,
-  // wb_busy of x0..x3, ctx_serial_busy, irq_hold, prio.
+  // wb_busy of x0..x3, ctx_serial_busy, irq_hold, prio, irq_ack.
   wire [    1:0] pop        [0:1];
   wire [EvW-1:0] events     [0:1] [0:1];
   wire [4*U-1:0] fresh_uop  [0:1] [0:1];
@@ -126,6 +126,7 @@ module dkd_merge_iso_prove (
           .wb_busy           ({{28{1'b0}}, ev1[15:12], {28{1'b0}}, ev0[15:12]}),
           .ctx_serial_busy   ({ev1[16], ev0[16]}),
           .irq_hold          ({ev1[17], ev0[17]}),
+          .irq_ack           ({ev1[22], ev0[22]}),
           .is_valid          (is_valid),
           .is_ctx            (is_ctx),
           .is_pos            (is_pos),

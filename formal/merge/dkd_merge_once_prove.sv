@@ -17,7 +17,8 @@ module dkd_merge_once_prove (
     input wire [  1:0] div_busy,
     input wire [  7:0] wb_busy_low,
     input wire [  1:0] ctx_serial_busy,
-    input wire [  1:0] irq_hold
+    input wire [  1:0] irq_hold,
+    input wire [  1:0] irq_ack
 );
 
   localparam integer C = 2;
@@ -124,6 +125,7 @@ module dkd_merge_once_prove (
       .wb_busy           (wb_busy),
       .ctx_serial_busy   (ctx_serial_busy),
       .irq_hold          (irq_hold),
+      .irq_ack           (irq_ack),
       .is_valid          (is_valid),
       .is_ctx            (is_ctx),
       .is_pos            (is_pos),

@@ -8,13 +8,14 @@ module dkd_arb #(
     input  wire                   rst_n,
     input  wire [       NREQ-1:0] req,
     input  wire [NREQ*PRIO_W-1:0] prio,
+    input  wire [       NREQ-1:0] boost,
     input  wire [       NGNT-1:0] free,
     output wire [  NGNT*NREQ-1:0] gnt
 );
 
   localparam integer IdxW = (NREQ > 1) ? $clog2(NREQ) : 1;
   localparam integer EffW = ((PRIO_W > AGE_W) ? PRIO_W : AGE_W) + 1;
-  localparam integer KeyW = EffW + IdxW + 1;
+  localparam integer KeyW = 1 + EffW + IdxW + 1;
   localparam [AGE_W-1:0] AgeMax = {AGE_W{1'b1}};
   localparam [31:0] NreqInt = NREQ;
   localparam [IdxW:0] NreqWord = NreqInt[IdxW:0];
@@ -32,7 +33,8 @@ module dkd_arb #(
   wire [ NREQ-1:0] won;
   wire             any_free = |free;
 
-  // ordering key, ties go to the requester closest after the pointer
+  // ordering key, boost above effective priority, ties to the requester closest after
+  // the pointer
   genvar i;
   genvar j;
   generate
@@ -42,7 +44,7 @@ module dkd_arb #(
       wire [IdxW:0] distance = (index >= rr_wide) ? index - rr_wide : index + NreqWord - rr_wide;
       wire [EffW-1:0] eff = {{(EffW - PRIO_W) {1'b0}}, prio[i*PRIO_W+:PRIO_W]}
                           + {{(EffW - AGE_W) {1'b0}}, age_reg[i]};
-      assign key[i] = {eff, ~distance};
+      assign key[i] = {boost[i], eff, ~distance};
     end
 
     for (i = 0; i < NREQ; i = i + 1) begin : g_rank
@@ -96,7 +98,8 @@ module dkd_arb #(
   // aging, cleared by a grant or a dropped request. With steady base priorities a
   // requester loses at most 2**PRIO_W - 1 + NREQ - 1 free cycles in a row, because
   // past 2**PRIO_W - 1 losses every other requester can beat it only once more, so
-  // AGE_W must hold that count without saturating.
+  // AGE_W must hold that count without saturating. Cycles lost to a boosted requester
+  // are not part of that count but still age the loser.
   integer n;
   always @(posedge clk) begin
     for (n = 0; n < NREQ; n = n + 1) begin

@@ -33,6 +33,7 @@ module dkd_merge #(
     input wire [NCTX*`DKD_XLEN-1:0] wb_busy,
     input wire [          NCTX-1:0] ctx_serial_busy,
     input wire [          NCTX-1:0] irq_hold,
+    input wire [          NCTX-1:0] irq_ack,
 
     // issue bundle
     output wire [            `DKD_NSLOT-1:0] is_valid,
@@ -69,6 +70,7 @@ module dkd_merge #(
   reg  [SeqW-1:0] seq_reg         [0:NCTX-1];
   reg  [SeqW-1:0] pkt_seq_reg     [0:NCTX-1];
   reg  [NCTX-1:0] serial_wait_reg;
+  reg  [NCTX-1:0] boost_reg;
 
   wire [NCTX-1:0] kill;
   wire [NCTX-1:0] head_ok;
@@ -183,6 +185,17 @@ module dkd_merge #(
           serial_wait_reg[c] <= 1'b0;
         end
       end
+
+      // an interrupt entry boosts the handler's first packet until it has fully issued
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          boost_reg[c] <= 1'b0;
+        end else if (irq_ack[c]) begin
+          boost_reg[c] <= 1'b1;
+        end else if (done_now[c]) begin
+          boost_reg[c] <= 1'b0;
+        end
+      end
     end
   endgenerate
 
@@ -205,6 +218,7 @@ module dkd_merge #(
   // secondary requests
   wire [      2*NCTX-1:0] alu_req;
   wire [2*NCTX*PrioW-1:0] alu_prio;
+  wire [      2*NCTX-1:0] alu_boost;
   wire [      4*NCTX-1:0] alu_gnt;
   wire [        NCTX-1:0] mac_req;
   wire [        NCTX-1:0] mac_gnt;
@@ -217,6 +231,7 @@ module dkd_merge #(
 
       assign alu_req[c*2+:2] = sec_go[c] ? pend[c][1:0] : 2'b00;
       assign alu_prio[c*2*PrioW+:2*PrioW] = {2{prio[c*PrioW+:PrioW]}};
+      assign alu_boost[c*2+:2] = {2{boost_reg[c]}};
       assign mac_req[c] = sec_go[c] & pend[c][2];
 
       // the slot-3 op goes last so that a mispredict or a waiting load never
@@ -236,6 +251,7 @@ module dkd_merge #(
       .rst_n(rst_n),
       .req  (alu_req),
       .prio (alu_prio),
+      .boost(alu_boost),
       .free (slot_free[1:0]),
       .gnt  (alu_gnt)
   );
@@ -250,6 +266,7 @@ module dkd_merge #(
       .rst_n(rst_n),
       .req  (mac_req),
       .prio (prio),
+      .boost(boost_reg),
       .free (slot_free[2]),
       .gnt  (mac_gnt)
   );
@@ -264,6 +281,7 @@ module dkd_merge #(
       .rst_n(rst_n),
       .req  (ls_req),
       .prio (prio),
+      .boost(boost_reg),
       .free (slot_free[3]),
       .gnt  (ls_gnt)
   );

@@ -10,6 +10,8 @@ module tb_merge;
   localparam int PredW = `DKD_PRED_W;
   localparam int AluBound = 22;
   localparam int SlotBound = 18;
+  localparam int BoostAluBound = 5;
+  localparam int BoostSlotBound = 2;
   localparam int WatchdogCycles = 4000;
   localparam int RegRange = 8;
   localparam logic [3:0] FuMul = `DKD_FU_MUL;
@@ -42,6 +44,7 @@ module tb_merge;
   logic [   C*32-1:0] wb_busy           [NI];
   logic [      C-1:0] ctx_serial_busy   [NI];
   logic [      C-1:0] irq_hold          [NI];
+  logic [      C-1:0] irq_ack           [NI];
   logic [      S-1:0] is_valid          [NI];
   logic [    S*2-1:0] is_ctx            [NI];
   logic [    S*2-1:0] is_pos            [NI];
@@ -83,6 +86,7 @@ module tb_merge;
         .wb_busy           (wb_busy[gi]),
         .ctx_serial_busy   (ctx_serial_busy[gi]),
         .irq_hold          (irq_hold[gi]),
+        .irq_ack           (irq_ack[gi]),
         .is_valid          (is_valid[gi]),
         .is_ctx            (is_ctx[gi]),
         .is_pos            (is_pos[gi]),
@@ -146,6 +150,7 @@ module tb_merge;
   logic              ev_kill_all          [NI] [C];
   logic              ev_kill_young        [NI] [C];
   logic              ev_redirect          [NI] [C];
+  logic              ev_irq_ack           [NI] [C];
   logic   [SeqW-1:0] ev_seq               [NI] [C];
   logic   [     3:0] base_prio            [NI] [C];
 
@@ -155,6 +160,7 @@ module tb_merge;
   logic   [SeqW-1:0] m_seq_next           [NI] [C];
   logic   [SeqW-1:0] m_pkt_seq            [NI] [C];
   logic              m_serial_block       [NI] [C];
+  logic              m_boost              [NI] [C];
   logic              r_any                [NI] [C] [2];
   logic              r_alive              [NI] [C] [2];
   logic   [SeqW-1:0] r_seq                [NI] [C] [2];
@@ -164,6 +170,11 @@ module tb_merge;
   logic              r_div                [NI] [C] [2];
   int                wait_cnt             [NI] [C] [4];
   int                wait_max             [NI] [2];
+  int                boost_wait_max       [NI] [2];
+  longint            boost_pkts           [NI];
+  longint            boost_mg_cycles      [NI];
+  int                boost_pkt_cycles     [NI] [C];
+  int                boost_pkt_max        [NI];
 
   // statistics
   longint            cycle;
@@ -398,6 +409,7 @@ module tb_merge;
       fe_head_pred_info[i][c*PredW+:PredW] <= hpinfo[i][c];
       fe_redirect_valid[i][c] <= ev_redirect[i][c];
       fl_kill_all[i][c] <= ev_kill_all[i][c];
+      irq_ack[i][c] <= ev_irq_ack[i][c];
       fl_kill_young[i][c] <= ev_kill_young[i][c];
       fl_seq[i][c*SeqW+:SeqW] <= ev_seq[i][c];
       ctx_issue_en[i][c] <= (en_off[i][c] == 0);
@@ -602,6 +614,37 @@ module tb_merge;
           ready_alu
       );
 
+    // a boosted secondary takes every free slot it can use before any other secondary
+    begin
+      int   boost_ready_alu;
+      int   boost_alu;
+      logic boost_mac;
+      logic boost_ls;
+      boost_ready_alu = 0;
+      boost_alu = 0;
+      boost_mac = 1'b0;
+      boost_ls = 1'b0;
+      for (int c = 0; c < C; c++) begin
+        if (c != p && m_boost[i][c]) begin
+          pend  = valid_mask(i, c) & ~m_issued[i][c];
+          after = pend & ~now_pos[i][c];
+          if (go_c[c]) begin
+            boost_ready_alu += int'(pend[0]) + int'(pend[1]);
+            boost_mac |= pend[2];
+            boost_ls |= pend[3] && after[2:0] == 3'd0;
+          end
+          boost_alu += int'(now_pos[i][c][0]) + int'(now_pos[i][c][1]);
+        end
+      end
+      if (boost_alu != ((free_alu < boost_ready_alu) ? free_alu : boost_ready_alu))
+        $fatal(1, "cycle %0d inst %0d: boosted alu ops lost a free slot", cycle, i);
+      for (int s = 2; s < S; s++) begin
+        if ((s == 2 ? boost_mac : boost_ls) && !prim_slots[s]
+            && !(is_valid[i][s] && m_boost[i][is_ctx[i][s*2+:2]]))
+          $fatal(1, "cycle %0d inst %0d: boosted op lost slot %0d", cycle, i, s);
+      end
+    end
+
     // waiting time of every ready secondary op in cycles its slot was free
     for (int c = 0; c < C; c++) begin
       pend  = valid_mask(i, c) & ~m_issued[i][c];
@@ -613,7 +656,21 @@ module tb_merge;
         slot_open = (k < 2) ? (free_alu > 0) : !prim_slots[k];
         if (!ready || now_pos[i][c][k]) begin
           wait_cnt[i][c][k] = 0;
-        end else if (slot_open) begin
+        end else if (slot_open && m_boost[i][c]) begin
+          wait_cnt[i][c][k]++;
+          if (wait_cnt[i][c][k] > ((k < 2) ? BoostAluBound : BoostSlotBound))
+            $fatal(
+                1,
+                "cycle %0d inst %0d: boosted ctx %0d pos %0d waited %0d free cycles",
+                cycle,
+                i,
+                c,
+                k,
+                wait_cnt[i][c][k]
+            );
+          if (wait_cnt[i][c][k] > boost_wait_max[i][k<2?0 : 1])
+            boost_wait_max[i][k<2?0 : 1] = wait_cnt[i][c][k];
+        end else if (slot_open && !boost_took(i, k)) begin
           wait_cnt[i][c][k]++;
           if (wait_cnt[i][c][k] > ((k < 2) ? AluBound : SlotBound))
             $fatal(
@@ -631,6 +688,18 @@ module tb_merge;
       end
     end
   endtask
+
+  // a boosted context took a slot of this kind, such cycles do not count as a loss
+  function automatic logic boost_took(int i, int k);
+    logic [1:0] ctx;
+    logic sec;
+    for (int s = 0; s < S; s++) begin
+      ctx = is_ctx[i][s*2+:2];
+      sec = !(primary_valid && ctx == primary_ctx);
+      if (is_valid[i][s] && slot_fits(s, k) && sec && m_boost[i][ctx]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // model state after the cycle
   task automatic update_model(int i);
@@ -685,6 +754,20 @@ module tb_merge;
         m_serial_block[i][c] = 1'b1;
       end else if (!ctx_serial_busy[i][c] && !r_any[i][c][1]) begin
         m_serial_block[i][c] = 1'b0;
+      end
+
+      // boost and the time a boosted packet spends in mg
+      if (m_boost[i][c] && c != int'(primary_ctx) && model_go(i, c)) boost_pkt_cycles[i][c]++;
+      if (irq_ack[i][c]) begin
+        m_boost[i][c] = 1'b1;
+        boost_pkt_cycles[i][c] = 0;
+      end else if (m_boost[i][c] && now_pos[i][c] != 4'd0 && after == 4'd0) begin
+        m_boost[i][c] = 1'b0;
+        if (c != int'(primary_ctx) || !primary_valid) begin
+          boost_pkts[i]++;
+          boost_mg_cycles[i] += boost_pkt_cycles[i][c];
+          if (boost_pkt_cycles[i][c] > boost_pkt_max[i]) boost_pkt_max[i] = boost_pkt_cycles[i][c];
+        end
       end
 
       // packet progress and sequence numbers
@@ -749,12 +832,19 @@ module tb_merge;
       hv[i][c] = gap[i][c] == 0;
     end
 
+    ev_irq_ack[i][c] = 1'b0;
     if (stress) begin
       gap[i][c] = 0;
       hv[i][c] = 1'b1;
       ev_kill_all[i][c] = 1'b0;
       ev_kill_young[i][c] = 1'b0;
       ev_redirect[i][c] = 1'b0;
+      // the low-priority context takes interrupts now and then
+      if (c == C - 1 && r1[5:0] == 6'd0 && !m_boost[i][c]) begin
+        ev_kill_all[i][c] = 1'b1;
+        ev_redirect[i][c] = 1'b1;
+        ev_irq_ack[i][c]  = 1'b1;
+      end
       return;
     end
 
@@ -776,6 +866,7 @@ module tb_merge;
       if (irq_left[i][c] == 0 && irq_end_kill[i][c] && !m_started[i][c]) begin
         ev_kill_all[i][c] = 1'b1;
         ev_redirect[i][c] = 1'b1;
+        ev_irq_ack[i][c]  = 1'b1;
       end else if (irq_left[i][c] == 0 && m_started[i][c]) begin
         irq_left[i][c] = 1;
       end
@@ -815,6 +906,8 @@ module tb_merge;
         m_seq_next[i][c] = '0;
         m_pkt_seq[i][c] = '0;
         m_serial_block[i][c] = 1'b0;
+        m_boost[i][c] = 1'b0;
+        boost_pkt_cycles[i][c] = 0;
         for (int a = 0; a < 2; a++) begin
           r_any[i][c][a] = 1'b0;
           r_alive[i][c][a] = 1'b0;
@@ -828,6 +921,7 @@ module tb_merge;
         ev_kill_all[i][c] = 1'b0;
         ev_kill_young[i][c] = 1'b0;
         ev_redirect[i][c] = 1'b0;
+        ev_irq_ack[i][c] = 1'b0;
         ev_seq[i][c] = '0;
         now_pos[i][c] = '0;
         reset_env(i, c, head_gap);
@@ -864,6 +958,11 @@ module tb_merge;
       split_pkts[i] = 0;
       wait_max[i][0] = 0;
       wait_max[i][1] = 0;
+      boost_wait_max[i][0] = 0;
+      boost_wait_max[i][1] = 0;
+      boost_pkts[i] = 0;
+      boost_mg_cycles[i] = 0;
+      boost_pkt_max[i] = 0;
     end
     primary_ctx = 2'd0;
     reset_left  = 0;
@@ -1008,6 +1107,11 @@ module tb_merge;
           $display(
               "inst %0d: longest wait in free cycles, alu %0d (bound %0d), mac/ls %0d (bound %0d)",
               i, wait_max[i][0], AluBound, wait_max[i][1], SlotBound);
+          $display(
+              "inst %0d: boosted packets %0d, longest wait alu %0d (bound %0d), mac/ls %0d (bound %0d), cycles ready in mg %0d max %0d",
+              i, boost_pkts[i], boost_wait_max[i][0], BoostAluBound, boost_wait_max[i][1],
+              BoostSlotBound, boost_mg_cycles[i], boost_pkt_max[i]);
+          if (boost_pkts[i] < 20) $fatal(1, "inst %0d: only %0d boosted packets", i, boost_pkts[i]);
           for (int c = 0; c < C; c++) begin
             if (pkts_done[i][c] < 100)
               $fatal(1, "inst %0d ctx %0d completed only %0d packets", i, c, pkts_done[i][c]);
