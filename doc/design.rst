@@ -111,6 +111,11 @@ win at most once more. That is 18 cycles on slots 2 and 3 (four contexts) and
 22 on the ALU pair (four contexts with two positions each), within the
 required 32.
 
+The first packet of an interrupt handler on a secondary wins every slot free
+to secondaries over the other secondaries, from the entry until that packet
+has issued. A context woken from WFI has nothing in flight, so its handler's
+first packet waits only for slots that the primary uses.
+
 The scoreboard of each context holds the destinations of loads and MAC-unit
 results in RD, of divides until their result is written, and of a load that
 waits at WB. A packet that reads or writes one of them waits. ALU results never
