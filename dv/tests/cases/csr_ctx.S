@@ -1,9 +1,5 @@
 .include "dkd_test.inc"
 
-# per-context csrs: context 1, started through debug after context 0 has
-# written its own copies, reads reset values and its own hart id, then runs
-# in u mode, where a machine csr read traps back to m mode
-
 # go and done words of the hand-over, in device memory because the reference
 # model orders device accesses by what the bus saw
 .equ MAILBOX, DKD_DEV_BASE + 0x100

@@ -1,11 +1,7 @@
 .include "dkd_test.inc"
 
-# divides whose packet is flushed after the divider has started, on the
-# primary (context 0) and then on a secondary (context 1). Each context runs
-# the same sweep: an interrupt raised at a distance that moves one packet at a
-# time across the divide packet, then misaligned loads in the divide packet.
-# Every divide is div s2, s2, s3 with s3 = -1, so a flushed divide that still
-# writes s2 flips its sign once too often.
+# every divide is div s2, s2, s3 with s3 = -1, so a divide that is flushed
+# after it has started and still writes s2 leaves s2 with the wrong sign
 
 .equ IRQ_SWEEP, 80
 .equ TRAP_SWEEP, 4
@@ -93,7 +89,9 @@ handler_bad:
   pkt "add s5, s5, s2"
 .endm
 
-# the sweep, run by each context with its own interrupt source in a6 and a7
+# the sweep, run by context 0 and then by context 1, each with its own
+# interrupt source in a6 and a7. The interrupt moves one packet at a time
+# across the divide packet, first alone, then with the packet waiting at wb
 sweep:
   li32 s2, START_VALUE
   pkt "addi s3, x0, -1", "addi s4, x0, 0"
@@ -118,8 +116,8 @@ sweep:
   check_eq t2, 0x5A5AA5A5
   check_eq a3, 0x11225A44
 
-# at least one interrupt must have flushed a divide packet, or the sweep has
-# drifted away from the divide
+# at least one interrupt must have been taken with mepc at a divide packet,
+# or the sweep has drifted away from the divide
   pkt "addi t5, x0, 0x7E0", nop, nop, "bne s7, x0, sweep_hit"
   pkt nop, nop, nop, "jal x0, test_fail"
 sweep_hit:

@@ -1,9 +1,9 @@
 .include "dkd_test.inc"
 
 # context 1 divides and then commits a split packet whose position-2 multiply
-# is held while the primary owns both alu slots. The distance between the two
-# is swept one cycle at a time in both phases of the primary loop, so that some
-# split packets commit through write port 2 in the cycle the divide finishes.
+# is held while the primary owns both alu slots. The distance is swept one
+# cycle at a time in every phase of the primary loop, so that some split
+# packets commit through write port 2 in the cycle the divide finishes.
 
 # done word of the worker, in device memory because the reference model orders
 # device accesses by what the bus saw
@@ -22,19 +22,20 @@ unexpected_trap:
 
   .text
 
-# primary: both alu slots busy every other cycle, slot 2 always free
+# primary: both alu slots busy two cycles out of three, slot 2 always free
 primary_main:
   li32 t0, unexpected_trap
   pkt nop, nop, nop, "csrw mtvec, t0"
   li32 s0, MAILBOX
-  pkt "addi s1, x0, 0", "lui s2, 2"
+  pkt "addi s1, x0, 0", "lui s2, 1"
 primary_busy:
   pkt "addi s1, s1, 1", "addi s2, s2, -1"
+  pkt "addi s3, s3, 1", "addi s4, s4, -1"
   pkt nop, nop, nop, "bne s2, x0, primary_busy"
 primary_wait:
   pkt nop, nop, nop, "lw t0, 0(s0)"
   pkt nop, nop, nop, "beq t0, x0, primary_wait"
-  check_eq t0, 48
+  check_eq t0, 72
   pkt nop, nop, nop, "jal x0, test_pass"
 
 # slot-2 packets that issue one a cycle
@@ -49,9 +50,7 @@ primary_wait:
 .endm
 
 .macro collide phase, distance
-  .if \phase
-    pkt nop, nop, "mul t1, a2, a3"
-  .endif
+  fill \phase
   pkt "addi a0, a0, 97", nop, "div s2, a0, a1"
   fill \distance
   pkt "addi s3, s3, 1", "addi s4, s4, 3", "mul s5, a2, a3"
@@ -69,8 +68,9 @@ worker_main:
   .irp distance, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23
     collide 0, \distance
     collide 1, \distance
+    collide 2, \distance
   .endr
-  check_eq s3, 48
+  check_eq s3, 72
   li32 s0, MAILBOX
   pkt nop, nop, nop, "sw t2, 0(s0)"
 worker_idle:

@@ -1,0 +1,3 @@
+rtl/ctrl/dkd_csr.v
+dv/assert/dkd_csr_chk.sv
+dv/unit/csr/tb_csr.sv

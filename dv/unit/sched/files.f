@@ -1,0 +1,3 @@
+rtl/ctrl/dkd_sched.v
+dv/assert/dkd_sched_chk.sv
+dv/unit/sched/tb_sched.sv
