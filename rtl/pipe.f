@@ -3,4 +3,5 @@ rtl/regs/dkd_accbank.v
 rtl/regs/dkd_bypass.v
 rtl/issue/dkd_opcap.v
 rtl/ctrl/dkd_trap.v
+rtl/ctrl/dkd_pipe_rd.v
 rtl/ctrl/dkd_pipe.v

@@ -32,7 +32,10 @@ module dkd_pipe_chk (
     input logic [                      1:0] trap_ctx,
     input logic [                     31:0] trap_vector,
     input logic [                      3:0] cm_valid,
-    input logic [                      3:0] rt_trap
+    input logic [                      3:0] rt_trap,
+    input logic                             br_valid_reg,
+    input logic [                      1:0] br_ctx_reg,
+    input logic                             br_redirect_reg
 );
 
   localparam int NSlot = `DKD_NSLOT;
@@ -100,6 +103,11 @@ module dkd_pipe_chk (
     assert property (@(posedge clk) disable iff (!rst_n) !(cm_valid[ctx] && rt_trap[ctx]));
   end
 
+  // a mispredict leaves ex1 registered and redirects its context one cycle later
+  a_mispredict_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (br_valid_reg && br_redirect_reg) |-> fe_redirect_valid[br_ctx_reg]);
+
   // the locally formed vector agrees with the csr file when the entry is granted at once
   a_vector :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -115,12 +123,12 @@ bind dkd_pipe dkd_pipe_chk u_pipe_chk (
     .is_ctx           (is_ctx),
     .is_pos           (is_pos),
     .is_seq           (is_seq),
-    .rd_valid_reg     (rd_valid_reg),
-    .rd_ctx_reg       (rd_ctx_reg),
-    .rd_seq_reg       (rd_seq_reg),
-    .ex1_valid_reg    (ex1_valid_reg),
-    .ex1_ctx_reg      (ex1_ctx_reg),
-    .ex1_seq_reg      (ex1_seq_reg),
+    .rd_valid_reg     (rd_valid),
+    .rd_ctx_reg       (rd_ctx),
+    .rd_seq_reg       (rd_seq),
+    .ex1_valid_reg    (ex1_valid),
+    .ex1_ctx_reg      (ex1_ctx),
+    .ex1_seq_reg      (ex1_seq),
     .ex2_valid_reg    (ex2_valid_reg),
     .ex2_ctx_reg      (ex2_ctx_reg),
     .ex2_seq_reg      (ex2_seq_reg),
@@ -140,5 +148,8 @@ bind dkd_pipe dkd_pipe_chk u_pipe_chk (
     .trap_ctx         (trap_ctx),
     .trap_vector      (trap_vector),
     .cm_valid         (cm_valid),
-    .rt_trap          (rt_trap)
+    .rt_trap          (rt_trap),
+    .br_valid_reg     (br_valid_reg),
+    .br_ctx_reg       (br_ctx_reg),
+    .br_redirect_reg  (br_redirect_reg)
 );

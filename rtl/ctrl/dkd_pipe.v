@@ -130,7 +130,6 @@ module dkd_pipe (
   localparam integer RegW = 5;
   localparam integer PosW = 2;
   localparam integer NposW = 3;
-  localparam integer NPort = 2 * NSlot;
   localparam integer NAlu = 2;
   localparam integer CsrNumW = 12;
   localparam integer ZimmLsb = 12;
@@ -139,7 +138,6 @@ module dkd_pipe (
   localparam integer LsSlot = 3;
   localparam [SeqW-1:0] YoungSpan = 4'd8;
   localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
-  localparam [XLen-1:0] BranchOffset = 32'd12;
   localparam [RegW-1:0] RegRa = 5'd1;
   localparam [RegW-1:0] RegT0 = 5'd5;
 
@@ -169,41 +167,29 @@ module dkd_pipe (
   wire [NCtx-1:0] wb_kill_young;
   wire [NCtx*SeqW-1:0] wb_kill_seq;
 
+  // rd and ex1 stages
+  wire [NSlot-1:0] rd_valid;
+  wire [NSlot*CtxW-1:0] rd_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the bound checker reads the rd sequence numbers
+  wire [NSlot*SeqW-1:0] rd_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [NSlot-1:0] ex1_valid;
+  wire [NSlot*CtxW-1:0] ex1_ctx;
+  wire [NSlot*PosW-1:0] ex1_pos;
+  wire [NSlot*UopW-1:0] ex1_uop;
+  wire [NSlot*XLen-1:0] ex1_pc;
+  wire [NSlot*SeqW-1:0] ex1_seq;
+  wire [NSlot-1:0] ex1_last;
+  wire [NSlot*NposW-1:0] ex1_npos;
+  wire [XLen-1:0] ex1_pred_pc;
+  wire [PredW-1:0] ex1_pred_info;
+  wire [XLen-1:0] ex1_br_target;
+  wire [NSlot*XLen-1:0] op_rs1;
+  wire [NSlot*XLen-1:0] op_rs2;
+
   // stage registers
-  reg [NSlot-1:0] rd_valid_reg;
-  reg [NSlot*CtxW-1:0] rd_ctx_reg;
-  reg [NSlot*PosW-1:0] rd_pos_reg;
-  reg [NSlot*UopW-1:0] rd_uop_reg;
-  reg [NSlot*XLen-1:0] rd_pc_reg;
-  reg [NSlot*SeqW-1:0] rd_seq_reg;
-  reg [NSlot-1:0] rd_first_reg;
-  reg [NSlot-1:0] rd_last_reg;
-  reg [NSlot*NposW-1:0] rd_npos_reg;
-  reg [XLen-1:0] rd_pred_pc_reg;
-  reg [PredW-1:0] rd_pred_info_reg;
-  reg [NCtx-1:0] rd_cap_reg;
-  reg [NCtx*SeqW-1:0] rd_cap_seq_reg;
-  reg [NCtx*NPort*RegW-1:0] rd_cap_src_reg;
-
-  reg [NSlot-1:0] ex1_valid_reg;
-  reg [NSlot*CtxW-1:0] ex1_ctx_reg;
-  reg [NSlot*PosW-1:0] ex1_pos_reg;
-  reg [NSlot*UopW-1:0] ex1_uop_reg;
-  reg [NSlot*XLen-1:0] ex1_pc_reg;
-  reg [NSlot*SeqW-1:0] ex1_seq_reg;
-  reg [NSlot-1:0] ex1_first_reg;
-  reg [NSlot-1:0] ex1_last_reg;
-  reg [NSlot*NposW-1:0] ex1_npos_reg;
-  reg [NSlot*XLen-1:0] ex1_rs1_reg;
-  reg [NSlot*XLen-1:0] ex1_rs2_reg;
-  reg [XLen-1:0] ex1_pred_pc_reg;
-  reg [PredW-1:0] ex1_pred_info_reg;
-  reg [XLen-1:0] ex1_br_target_reg;
-  reg [NCtx-1:0] ex1_cap_reg;
-  reg [NCtx*SeqW-1:0] ex1_cap_seq_reg;
-  reg [NCtx*NPort*RegW-1:0] ex1_cap_src_reg;
-  reg [NCtx*NPort*XLen-1:0] ex1_cap_val_reg;
-
   reg [NSlot-1:0] ex2_valid_reg;
   reg [NSlot*CtxW-1:0] ex2_ctx_reg;
   reg [NSlot*PosW-1:0] ex2_pos_reg;
@@ -243,67 +229,19 @@ module dkd_pipe (
   reg [CsrNumW-1:0] wb_csr_addr_reg;
   reg [XLen-1:0] wb_csr_wdata_reg;
 
-  // mg to rd
-  integer mg_slot;
-  integer mg_ctx;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_valid_reg <= {NSlot{1'b0}};
-      rd_cap_reg   <= {NCtx{1'b0}};
-    end else begin
-      for (mg_slot = 0; mg_slot < NSlot; mg_slot = mg_slot + 1) begin
-        rd_valid_reg[mg_slot] <= is_valid[mg_slot] && !killed(
-            is_ctx[mg_slot*CtxW+:CtxW],
-            is_seq[mg_slot*SeqW+:SeqW],
-            fl_kill_all,
-            fl_kill_young,
-            fl_seq
-        );
-      end
-      for (mg_ctx = 0; mg_ctx < NCtx; mg_ctx = mg_ctx + 1) begin
-        rd_cap_reg[mg_ctx] <= 1'b0;
-        for (mg_slot = 0; mg_slot < NSlot; mg_slot = mg_slot + 1) begin
-          if (is_valid[mg_slot] && (is_ctx[mg_slot*CtxW+:CtxW] == mg_ctx[CtxW-1:0]) && is_first[mg_slot]
-              && !is_last[mg_slot]) begin
-            rd_cap_reg[mg_ctx] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  integer head_slot;
-  integer head_ctx;
-  integer head_pos;
-
-  always @(posedge clk) begin
-    rd_ctx_reg <= is_ctx;
-    rd_pos_reg <= is_pos;
-    rd_uop_reg <= is_uop;
-    rd_pc_reg <= is_pc;
-    rd_seq_reg <= is_seq;
-    rd_first_reg <= is_first;
-    rd_last_reg <= is_last;
-    rd_npos_reg <= is_npos;
-    rd_pred_pc_reg <= is_pred_pc[LsSlot*XLen+:XLen];
-    rd_pred_info_reg <= is_pred_info[LsSlot*PredW+:PredW];
-    for (head_ctx = 0; head_ctx < NCtx; head_ctx = head_ctx + 1) begin
-      for (head_slot = 0; head_slot < NSlot; head_slot = head_slot + 1) begin
-        if (is_valid[head_slot] && (is_ctx[head_slot*CtxW+:CtxW] == head_ctx[CtxW-1:0]) && is_first[head_slot]) begin
-          rd_cap_seq_reg[head_ctx*SeqW+:SeqW] <= is_seq[head_slot*SeqW+:SeqW];
-        end
-      end
-      for (head_pos = 0; head_pos < NSlot; head_pos = head_pos + 1) begin
-        rd_cap_src_reg[(head_ctx*NPort+2*head_pos)*RegW+:RegW] <= head_src(
-            fe_head_uop[(head_ctx*NSlot+head_pos)*UopW+:UopW], 1'b0
-        );
-        rd_cap_src_reg[(head_ctx*NPort+2*head_pos+1)*RegW+:RegW] <= head_src(
-            fe_head_uop[(head_ctx*NSlot+head_pos)*UopW+:UopW], 1'b1
-        );
-      end
-    end
-  end
+  reg br_valid_reg;
+  reg [CtxW-1:0] br_ctx_reg;
+  reg [SeqW-1:0] br_seq_reg;
+  reg [XLen-1:0] br_pc_reg;
+  reg br_taken_reg;
+  reg [XLen-1:0] br_target_reg;
+  reg [XLen-1:0] br_next_pc_reg;
+  reg br_is_call_reg;
+  reg br_is_ret_reg;
+  reg br_is_cond_reg;
+  reg br_mispredict_reg;
+  reg br_redirect_reg;
+  reg [PredW-1:0] br_info_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // each helper reads one field of the uop
@@ -313,159 +251,12 @@ module dkd_pipe (
       uop_rd = uop[`DKD_UOP_RD];
     end
   endfunction
-
-  // source register of a uop, x0 when it is not read
-  function automatic [RegW-1:0] head_src;
-    input [UopW-1:0] uop;
-    input second;
-    begin
-      if (!uop[`DKD_UOP_V]) begin
-        head_src = {RegW{1'b0}};
-      end else if (second) begin
-        head_src = uop[`DKD_UOP_RS2_RE] ? uop[`DKD_UOP_RS2] : {RegW{1'b0}};
-      end else begin
-        head_src = uop[`DKD_UOP_RS1_RE] ? uop[`DKD_UOP_RS1] : {RegW{1'b0}};
-      end
-    end
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // rd
-  reg [NCtx*NPort*RegW-1:0] bank_raddr;
-  wire [NCtx*NPort*XLen-1:0] bank_rdata;
+  // register bank writes
   wire [NCtx*NSlot-1:0] bank_we;
   wire [NCtx*NSlot*RegW-1:0] bank_waddr;
   wire [NCtx*NSlot*XLen-1:0] bank_wdata;
-
-  // read addresses per bank port, the whole packet when capturing
-  integer addr_slot;
-  integer addr_ctx;
-
-  always @(*) begin
-    addr_slot  = 0;
-    bank_raddr = {NCtx * NPort * RegW{1'b0}};
-    for (addr_ctx = 0; addr_ctx < NCtx; addr_ctx = addr_ctx + 1) begin
-      if (rd_cap_reg[addr_ctx]) begin
-        bank_raddr[addr_ctx*NPort*RegW+:NPort*RegW] = rd_cap_src_reg[addr_ctx*NPort*RegW+:NPort*RegW];
-      end else begin
-        for (addr_slot = 0; addr_slot < NSlot; addr_slot = addr_slot + 1) begin
-          if (rd_valid_reg[addr_slot] && (rd_ctx_reg[addr_slot*CtxW+:CtxW] == addr_ctx[CtxW-1:0])) begin
-            bank_raddr[(addr_ctx*NPort+2*rd_pos_reg[addr_slot*PosW+:PosW])*RegW+:RegW] =
-                head_src(rd_uop_reg[addr_slot*UopW+:UopW], 1'b0);
-            bank_raddr[(addr_ctx*NPort+2*rd_pos_reg[addr_slot*PosW+:PosW]+1)*RegW+:RegW] =
-                head_src(rd_uop_reg[addr_slot*UopW+:UopW], 1'b1);
-          end
-        end
-      end
-    end
-  end
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < NCtx; bank = bank + 1) begin : g_bank
-      dkd_regbank u_regbank (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .rd_addr(bank_raddr[bank*NPort*RegW+:NPort*RegW]),
-          .rd_data(bank_rdata[bank*NPort*XLen+:NPort*XLen]),
-          .wr_en  (bank_we[bank*NSlot+:NSlot]),
-          .wr_addr(bank_waddr[bank*NSlot*RegW+:NSlot*RegW]),
-          .wr_data(bank_wdata[bank*NSlot*XLen+:NSlot*XLen])
-      );
-    end
-  endgenerate
-
-  // operand values by slot
-  reg [NSlot*XLen-1:0] rd_rs1;
-  reg [NSlot*XLen-1:0] rd_rs2;
-
-  integer read_slot;
-
-  always @(*) begin
-    for (read_slot = 0; read_slot < NSlot; read_slot = read_slot + 1) begin
-      rd_rs1[read_slot*XLen+:XLen] = bank_rdata[{rd_ctx_reg[read_slot*CtxW+:CtxW],
-                                            rd_pos_reg[read_slot*PosW+:PosW], 1'b0}*XLen+:XLen];
-      rd_rs2[read_slot*XLen+:XLen] = bank_rdata[{rd_ctx_reg[read_slot*CtxW+:CtxW],
-                                            rd_pos_reg[read_slot*PosW+:PosW], 1'b1}*XLen+:XLen];
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a stage reads only some fields of the uop
-  wire [UopW-1:0] rd_uop3 = rd_uop_reg[LsSlot*UopW+:UopW];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  integer rd_slot;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex1_valid_reg <= {NSlot{1'b0}};
-      ex1_cap_reg   <= {NCtx{1'b0}};
-    end else begin
-      for (rd_slot = 0; rd_slot < NSlot; rd_slot = rd_slot + 1) begin
-        ex1_valid_reg[rd_slot] <= rd_valid_reg[rd_slot] && !killed(
-            rd_ctx_reg[rd_slot*CtxW+:CtxW],
-            rd_seq_reg[rd_slot*SeqW+:SeqW],
-            fl_kill_all,
-            fl_kill_young,
-            fl_seq
-        );
-      end
-      ex1_cap_reg <= rd_cap_reg & ~fl_kill_all;
-    end
-  end
-
-  always @(posedge clk) begin
-    ex1_ctx_reg <= rd_ctx_reg;
-    ex1_pos_reg <= rd_pos_reg;
-    ex1_uop_reg <= rd_uop_reg;
-    ex1_pc_reg <= rd_pc_reg;
-    ex1_seq_reg <= rd_seq_reg;
-    ex1_first_reg <= rd_first_reg;
-    ex1_last_reg <= rd_last_reg;
-    ex1_npos_reg <= rd_npos_reg;
-    ex1_rs1_reg <= rd_rs1;
-    ex1_rs2_reg <= rd_rs2;
-    ex1_pred_pc_reg <= rd_pred_pc_reg;
-    ex1_pred_info_reg <= rd_pred_info_reg;
-    ex1_br_target_reg <= rd_pc_reg[LsSlot*XLen+:XLen] + BranchOffset + rd_uop3[`DKD_UOP_IMM];
-    ex1_cap_seq_reg <= rd_cap_seq_reg;
-    ex1_cap_src_reg <= rd_cap_src_reg;
-    ex1_cap_val_reg <= bank_rdata;
-  end
-
-  // ex1
-  reg [NPort*CtxW-1:0] byp_ctx;
-  reg [NPort*RegW-1:0] byp_reg;
-  reg [NPort*SeqW-1:0] byp_seq;
-  reg [NPort*XLen-1:0] byp_base;
-  wire [NPort*XLen-1:0] byp_data;
-  reg [NCtx*NPort*CtxW-1:0] cap_byp_ctx;
-  reg [NCtx*NPort*SeqW-1:0] cap_byp_seq;
-  wire [NCtx*NPort*XLen-1:0] cap_byp_data;
-
-  integer fwd_slot;
-  integer fwd_ctx;
-  integer fwd_port;
-
-  always @(*) begin
-    for (fwd_slot = 0; fwd_slot < NSlot; fwd_slot = fwd_slot + 1) begin
-      byp_ctx[(2*fwd_slot)*CtxW+:CtxW] = ex1_ctx_reg[fwd_slot*CtxW+:CtxW];
-      byp_ctx[(2*fwd_slot+1)*CtxW+:CtxW] = ex1_ctx_reg[fwd_slot*CtxW+:CtxW];
-      byp_reg[(2*fwd_slot)*RegW+:RegW] = head_src(ex1_uop_reg[fwd_slot*UopW+:UopW], 1'b0);
-      byp_reg[(2*fwd_slot+1)*RegW+:RegW] = head_src(ex1_uop_reg[fwd_slot*UopW+:UopW], 1'b1);
-      byp_seq[(2*fwd_slot)*SeqW+:SeqW] = ex1_seq_reg[fwd_slot*SeqW+:SeqW];
-      byp_seq[(2*fwd_slot+1)*SeqW+:SeqW] = ex1_seq_reg[fwd_slot*SeqW+:SeqW];
-      byp_base[(2*fwd_slot)*XLen+:XLen] = ex1_rs1_reg[fwd_slot*XLen+:XLen];
-      byp_base[(2*fwd_slot+1)*XLen+:XLen] = ex1_rs2_reg[fwd_slot*XLen+:XLen];
-    end
-    for (fwd_ctx = 0; fwd_ctx < NCtx; fwd_ctx = fwd_ctx + 1) begin
-      for (fwd_port = 0; fwd_port < NPort; fwd_port = fwd_port + 1) begin
-        cap_byp_ctx[(fwd_ctx*NPort+fwd_port)*CtxW+:CtxW] = fwd_ctx[CtxW-1:0];
-        cap_byp_seq[(fwd_ctx*NPort+fwd_port)*SeqW+:SeqW] = ex1_cap_seq_reg[fwd_ctx*SeqW+:SeqW];
-      end
-    end
-  end
 
   // forwarding sources
   wire [NCtx*NSlot-1:0] hold_valid;
@@ -492,87 +283,76 @@ module dkd_pipe (
     end
   end
 
-  dkd_bypass #(
-      .NOPS(NPort)
-  ) u_bypass (
-      .op_ctx    (byp_ctx),
-      .op_reg    (byp_reg),
-      .op_seq    (byp_seq),
-      .op_base   (byp_base),
-      .op_data   (byp_data),
-      .ex2_valid (ex2_fwd_valid),
-      .ex2_ctx   (ex2_ctx_reg[0+:NAlu*CtxW]),
-      .ex2_rd    (ex2_alu_rd),
-      .ex2_seq   (ex2_seq_reg[0+:NAlu*SeqW]),
-      .ex2_data  (ex2_result_reg[0+:NAlu*XLen]),
-      .wb_valid  (wb_valid_reg & wb_rd_we_reg),
-      .wb_ctx    (wb_ctx_reg),
-      .wb_rd     (wb_rd_reg),
-      .wb_seq    (wb_seq_reg),
-      .wb_data   (wb_data_reg),
-      .hold_valid(hold_valid),
-      .hold_rd   (hold_rd),
-      .hold_seq  (hold_seq),
-      .hold_data (hold_data)
+  dkd_pipe_rd u_pipe_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .is_valid     (is_valid),
+      .is_ctx       (is_ctx),
+      .is_pos       (is_pos),
+      .is_uop       (is_uop),
+      .is_pc        (is_pc),
+      .is_seq       (is_seq),
+      .is_first     (is_first),
+      .is_last      (is_last),
+      .is_npos      (is_npos),
+      .is_pred_pc   (is_pred_pc[LsSlot*XLen+:XLen]),
+      .is_pred_info (is_pred_info[LsSlot*PredW+:PredW]),
+      .fe_head_uop  (fe_head_uop),
+      .fl_kill_all  (fl_kill_all),
+      .fl_kill_young(fl_kill_young),
+      .fl_seq       (fl_seq),
+      .bank_we      (bank_we),
+      .bank_waddr   (bank_waddr),
+      .bank_wdata   (bank_wdata),
+      .ex2_fwd_valid(ex2_fwd_valid),
+      .ex2_fwd_ctx  (ex2_ctx_reg[0+:NAlu*CtxW]),
+      .ex2_fwd_rd   (ex2_alu_rd),
+      .ex2_fwd_seq  (ex2_seq_reg[0+:NAlu*SeqW]),
+      .ex2_fwd_data (ex2_result_reg[0+:NAlu*XLen]),
+      .wb_fwd_valid (wb_valid_reg & wb_rd_we_reg),
+      .wb_fwd_ctx   (wb_ctx_reg),
+      .wb_fwd_rd    (wb_rd_reg),
+      .wb_fwd_seq   (wb_seq_reg),
+      .wb_fwd_data  (wb_data_reg),
+      .hold_valid   (hold_valid),
+      .hold_rd      (hold_rd),
+      .hold_seq     (hold_seq),
+      .hold_data    (hold_data),
+      .rd_valid     (rd_valid),
+      .rd_ctx       (rd_ctx),
+      .rd_seq       (rd_seq),
+      .ex1_valid    (ex1_valid),
+      .ex1_ctx      (ex1_ctx),
+      .ex1_pos      (ex1_pos),
+      .ex1_uop      (ex1_uop),
+      .ex1_pc       (ex1_pc),
+      .ex1_seq      (ex1_seq),
+      .ex1_last     (ex1_last),
+      .ex1_npos     (ex1_npos),
+      .ex1_pred_pc  (ex1_pred_pc),
+      .ex1_pred_info(ex1_pred_info),
+      .ex1_br_target(ex1_br_target),
+      .ex1_rs1      (op_rs1),
+      .ex1_rs2      (op_rs2)
   );
 
-  dkd_bypass #(
-      .NOPS(NCtx * NPort)
-  ) u_cap_bypass (
-      .op_ctx    (cap_byp_ctx),
-      .op_reg    (ex1_cap_src_reg),
-      .op_seq    (cap_byp_seq),
-      .op_base   (ex1_cap_val_reg),
-      .op_data   (cap_byp_data),
-      .ex2_valid (ex2_fwd_valid),
-      .ex2_ctx   (ex2_ctx_reg[0+:NAlu*CtxW]),
-      .ex2_rd    (ex2_alu_rd),
-      .ex2_seq   (ex2_seq_reg[0+:NAlu*SeqW]),
-      .ex2_data  (ex2_result_reg[0+:NAlu*XLen]),
-      .wb_valid  (wb_valid_reg & wb_rd_we_reg),
-      .wb_ctx    (wb_ctx_reg),
-      .wb_rd     (wb_rd_reg),
-      .wb_seq    (wb_seq_reg),
-      .wb_data   (wb_data_reg),
-      .hold_valid(hold_valid),
-      .hold_rd   (hold_rd),
-      .hold_seq  (hold_seq),
-      .hold_data (hold_data)
-  );
-
-  // later operations of a split packet read the captured values
-  wire [NSlot*XLen-1:0] cap_rs1;
-  wire [NSlot*XLen-1:0] cap_rs2;
-
-  dkd_opcap u_opcap (
-      .clk      (clk),
-      .cap_we   (ex1_cap_reg),
-      .cap_wdata(cap_byp_data),
-      .rd_ctx   (ex1_ctx_reg),
-      .rd_pos   (ex1_pos_reg),
-      .rd_rs1   (cap_rs1),
-      .rd_rs2   (cap_rs2)
-  );
-
-  reg [NSlot*XLen-1:0] op_rs1;
-  reg [NSlot*XLen-1:0] op_rs2;
+  // ex1
+  // An operation younger than last cycle's mispredict is in EX1 while the flush
+  // is raised, so it is dropped here before it reaches the lsu, divider or bru.
+  wire br_flush = br_valid_reg && br_redirect_reg;
   reg [NSlot-1:0] ex1_live;
+  reg [CtxW-1:0] live_ctx;
+  reg [SeqW-1:0] live_seq;
 
   integer operand_slot;
 
   always @(*) begin
     for (operand_slot = 0; operand_slot < NSlot; operand_slot = operand_slot + 1) begin
-      op_rs1[operand_slot*XLen+:XLen] = ex1_first_reg[operand_slot] ? byp_data[(2*operand_slot)*XLen+:XLen]
-          : cap_rs1[operand_slot*XLen+:XLen];
-      op_rs2[operand_slot*XLen+:XLen] = ex1_first_reg[operand_slot] ? byp_data[(2*operand_slot+1)*XLen+:XLen]
-          : cap_rs2[operand_slot*XLen+:XLen];
-      ex1_live[operand_slot] = ex1_valid_reg[operand_slot] && !killed(
-        ex1_ctx_reg[operand_slot*CtxW+:CtxW],
-        ex1_seq_reg[operand_slot*SeqW+:SeqW],
-        wb_kill_all,
-        wb_kill_young,
-        wb_kill_seq
-      );
+      live_ctx = ex1_ctx[operand_slot*CtxW+:CtxW];
+      live_seq = ex1_seq[operand_slot*SeqW+:SeqW];
+      ex1_live[operand_slot] = ex1_valid[operand_slot] &&
+          !killed(live_ctx, live_seq, wb_kill_all, wb_kill_young, wb_kill_seq) &&
+          !(br_flush && (live_ctx == br_ctx_reg) && younger(live_seq, br_seq_reg));
     end
   end
 
@@ -584,11 +364,9 @@ module dkd_pipe (
     for (lane = 0; lane < NAlu; lane = lane + 1) begin : g_alu
       /* verilator lint_off UNUSEDSIGNAL */
       // a stage reads only some fields of the uop
-      wire [UopW-1:0] uop = ex1_uop_reg[lane*UopW+:UopW];
+      wire [UopW-1:0] uop = ex1_uop[lane*UopW+:UopW];
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [XLen-1:0] op_addr = {
-        ex1_pc_reg[lane*XLen+4+:XLen-4], ex1_pos_reg[lane*PosW+:PosW], 2'b00
-      };
+      wire [XLen-1:0] op_addr = {ex1_pc[lane*XLen+4+:XLen-4], ex1_pos[lane*PosW+:PosW], 2'b00};
       wire [XLen-1:0] alu_a = uop[`DKD_UOP_PC_SEL] ? op_addr : op_rs1[lane*XLen+:XLen];
       wire [XLen-1:0] alu_b = uop[`DKD_UOP_IMM_SEL] ? uop[`DKD_UOP_IMM] : op_rs2[lane*XLen+:XLen];
 
@@ -604,9 +382,9 @@ module dkd_pipe (
   // mac stage 1 and divider start
   /* verilator lint_off UNUSEDSIGNAL */
   // a stage reads only some fields of the uop
-  wire [UopW-1:0] ex1_uop2 = ex1_uop_reg[MacSlot*UopW+:UopW];
+  wire [UopW-1:0] ex1_uop2 = ex1_uop[MacSlot*UopW+:UopW];
   wire [FuW-1:0] ex1_fu2 = ex1_uop2[`DKD_UOP_FU];
-  wire [CtxW-1:0] ex1_ctx2 = ex1_ctx_reg[MacSlot*CtxW+:CtxW];
+  wire [CtxW-1:0] ex1_ctx2 = ex1_ctx[MacSlot*CtxW+:CtxW];
   wire [XLen-1:0] ex1_imm2 = ex1_uop2[`DKD_UOP_IMM];
   /* verilator lint_on UNUSEDSIGNAL */
   wire ex1_mac = ex1_live[MacSlot] && ((ex1_fu2 == `DKD_FU_MAC) || (ex1_fu2 == `DKD_FU_MUL));
@@ -641,7 +419,7 @@ module dkd_pipe (
       .rst_n        (rst_n),
       .start_valid  (div_start),
       .start_ctx    (ex1_ctx2),
-      .start_seq    (ex1_seq_reg[MacSlot*SeqW+:SeqW]),
+      .start_seq    (ex1_seq[MacSlot*SeqW+:SeqW]),
       .start_op     (ex1_uop2[`DKD_UOP_OP]),
       .start_a      (op_rs1[MacSlot*XLen+:XLen]),
       .start_b      (op_rs2[MacSlot*XLen+:XLen]),
@@ -662,11 +440,11 @@ module dkd_pipe (
   // slot 3: branches and the lsu request
   /* verilator lint_off UNUSEDSIGNAL */
   // a stage reads only some fields of the uop
-  wire [UopW-1:0] ex1_uop3 = ex1_uop_reg[LsSlot*UopW+:UopW];
+  wire [UopW-1:0] ex1_uop3 = ex1_uop[LsSlot*UopW+:UopW];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [FuW-1:0] ex1_fu3 = ex1_uop3[`DKD_UOP_FU];
-  wire [CtxW-1:0] ex1_ctx3 = ex1_ctx_reg[LsSlot*CtxW+:CtxW];
-  wire [XLen-1:0] ex1_pc3 = ex1_pc_reg[LsSlot*XLen+:XLen];
+  wire [CtxW-1:0] ex1_ctx3 = ex1_ctx[LsSlot*CtxW+:CtxW];
+  wire [XLen-1:0] ex1_pc3 = ex1_pc[LsSlot*XLen+:XLen];
   wire ex1_legal3 = ex1_live[LsSlot] && !ex1_uop3[`DKD_UOP_ILL];
   wire br_valid = ex1_legal3 && (ex1_fu3 == `DKD_FU_BRU);
   wire br_taken;
@@ -681,7 +459,7 @@ module dkd_pipe (
       .rs2       (op_rs2[LsSlot*XLen+:XLen]),
       .pkt_pc    (ex1_pc3),
       .imm       (ex1_uop3[`DKD_UOP_IMM]),
-      .pred_pc   (ex1_pred_pc_reg),
+      .pred_pc   (ex1_pred_pc),
       .taken     (br_taken),
       .next_pc   (br_next_pc),
       .link      (br_link),
@@ -695,21 +473,48 @@ module dkd_pipe (
   wire br_rd_link = (br_rd == RegRa) || (br_rd == RegT0);
   wire br_rs1_link = (br_rs1 == RegRa) || (br_rs1 == RegT0);
 
-  assign bp_upd_valid = br_valid;
-  assign bp_upd_ctx = ex1_ctx3;
-  assign bp_upd_pc = ex1_pc3;
-  assign bp_upd_taken = br_taken;
-  assign bp_upd_target = br_taken ? br_next_pc : ex1_br_target_reg;
-  assign bp_upd_is_call = br_jump && br_rd_link;
-  assign bp_upd_is_ret = (ex1_uop3[`DKD_UOP_OP] == `DKD_BRU_JALR) && br_rs1_link && !br_rd_link;
-  assign bp_upd_is_cond = !br_jump;
-  assign bp_upd_mispredict = br_mispredict;
-  assign bp_upd_info = ex1_pred_info_reg;
+  // resolved branch, registered
+  // The flush and redirect of a mispredict leave one cycle after EX1 to keep the
+  // bru compare off the kill path. The update goes with them, because fetch
+  // repairs its history and return stack in the cycle of the redirect.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      br_valid_reg <= 1'b0;
+    end else begin
+      br_valid_reg <= br_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    br_ctx_reg <= ex1_ctx3;
+    br_seq_reg <= ex1_seq[LsSlot*SeqW+:SeqW];
+    br_pc_reg <= ex1_pc3;
+    br_taken_reg <= br_taken;
+    br_target_reg <= br_taken ? br_next_pc : ex1_br_target;
+    br_next_pc_reg <= br_next_pc;
+    br_is_call_reg <= br_jump && br_rd_link;
+    br_is_ret_reg <= (ex1_uop3[`DKD_UOP_OP] == `DKD_BRU_JALR) && br_rs1_link && !br_rd_link;
+    br_is_cond_reg <= !br_jump;
+    br_mispredict_reg <= br_mispredict;
+    br_redirect_reg <= br_mispredict && !br_misalign;
+    br_info_reg <= ex1_pred_info;
+  end
+
+  assign bp_upd_valid = br_valid_reg;
+  assign bp_upd_ctx = br_ctx_reg;
+  assign bp_upd_pc = br_pc_reg;
+  assign bp_upd_taken = br_taken_reg;
+  assign bp_upd_target = br_target_reg;
+  assign bp_upd_is_call = br_is_call_reg;
+  assign bp_upd_is_ret = br_is_ret_reg;
+  assign bp_upd_is_cond = br_is_cond_reg;
+  assign bp_upd_mispredict = br_mispredict_reg;
+  assign bp_upd_info = br_info_reg;
 
   // cache maintenance completes here as a no-op, so only loads and stores reach the lsu
   assign ls_valid = ex1_legal3 && (ex1_fu3 == `DKD_FU_LSU);
   assign ls_ctx = ex1_ctx3;
-  assign ls_seq = ex1_seq_reg[LsSlot*SeqW+:SeqW];
+  assign ls_seq = ex1_seq[LsSlot*SeqW+:SeqW];
   assign ls_op = ex1_uop3[`DKD_UOP_OP];
   assign ls_cmo = 1'b0;
   assign ls_base = op_rs1[LsSlot*XLen+:XLen];
@@ -740,9 +545,9 @@ module dkd_pipe (
       ex2_valid_reg <= {NSlot{1'b0}};
     end else begin
       for (ex1_slot = 0; ex1_slot < NSlot; ex1_slot = ex1_slot + 1) begin
-        ex2_valid_reg[ex1_slot] <= ex1_valid_reg[ex1_slot] && !killed(
-            ex1_ctx_reg[ex1_slot*CtxW+:CtxW],
-            ex1_seq_reg[ex1_slot*SeqW+:SeqW],
+        ex2_valid_reg[ex1_slot] <= ex1_valid[ex1_slot] && !killed(
+            ex1_ctx[ex1_slot*CtxW+:CtxW],
+            ex1_seq[ex1_slot*SeqW+:SeqW],
             fl_kill_all,
             fl_kill_young,
             fl_seq
@@ -752,13 +557,13 @@ module dkd_pipe (
   end
 
   always @(posedge clk) begin
-    ex2_ctx_reg <= ex1_ctx_reg;
-    ex2_pos_reg <= ex1_pos_reg;
-    ex2_uop_reg <= ex1_uop_reg;
-    ex2_pc_reg <= ex1_pc_reg;
-    ex2_seq_reg <= ex1_seq_reg;
-    ex2_last_reg <= ex1_last_reg;
-    ex2_npos_reg <= ex1_npos_reg;
+    ex2_ctx_reg <= ex1_ctx;
+    ex2_pos_reg <= ex1_pos;
+    ex2_uop_reg <= ex1_uop;
+    ex2_pc_reg <= ex1_pc;
+    ex2_seq_reg <= ex1_seq;
+    ex2_last_reg <= ex1_last;
+    ex2_npos_reg <= ex1_npos;
     ex2_result_reg <= ex1_result;
     ex2_br_misalign_reg <= br_valid && br_misalign;
     ex2_br_next_pc_reg <= (ex1_fu3 == `DKD_FU_BRU) ? br_next_pc : ex1_pc3 + PktBytes;
@@ -777,6 +582,7 @@ module dkd_pipe (
   wire [NCtx*AccIdxW-1:0] acc_waddr;
   wire [NCtx*AccW-1:0] acc_wdata;
 
+  genvar bank;
   generate
     for (bank = 0; bank < NCtx; bank = bank + 1) begin : g_acc
       dkd_accbank u_accbank (
@@ -1075,11 +881,11 @@ module dkd_pipe (
       .wb_csr_we(wb_csr_we_reg),
       .wb_csr_addr(wb_csr_addr_reg),
       .wb_csr_wdata(wb_csr_wdata_reg),
-      .br_valid(br_valid),
-      .br_ctx(ex1_ctx3),
-      .br_seq(ex1_seq_reg[LsSlot*SeqW+:SeqW]),
-      .br_mispredict(br_mispredict && !br_misalign),
-      .br_next_pc(br_next_pc),
+      .br_valid(br_valid_reg),
+      .br_ctx(br_ctx_reg),
+      .br_seq(br_seq_reg),
+      .br_mispredict(br_redirect_reg),
+      .br_next_pc(br_next_pc_reg),
       .ls_wb_done(ls_wb_done),
       .ls_wb_rdata(ls_wb_rdata),
       .ls_wb_fault(ls_wb_fault),
@@ -1179,11 +985,11 @@ module dkd_pipe (
   always @(*) begin
     stage_busy = {NCtx{1'b0}};
     for (busy_slot = 0; busy_slot < NSlot; busy_slot = busy_slot + 1) begin
-      if (rd_valid_reg[busy_slot]) begin
-        stage_busy[rd_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
+      if (rd_valid[busy_slot]) begin
+        stage_busy[rd_ctx[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
-      if (ex1_valid_reg[busy_slot]) begin
-        stage_busy[ex1_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
+      if (ex1_valid[busy_slot]) begin
+        stage_busy[ex1_ctx[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
       if (ex2_valid_reg[busy_slot]) begin
         stage_busy[ex2_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
