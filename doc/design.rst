@@ -143,8 +143,11 @@ Execution
 
 The two ALUs finish in EX1. The MAC forms two 16x16 products, or the partial
 products of a 32x32 multiply, in EX1 and adds and accumulates in EX2. The
-branch unit resolves in EX1. A mispredicted branch kills the younger packets of
-its context and redirects its fetch in the same cycle.
+branch unit resolves in EX1 and its result is registered. In the next cycle a
+mispredict kills the younger packets of its context, which by then have reached
+EX1 at the latest, redirects fetch and updates the predictor. A mispredict
+therefore costs seven cycles from the branch's issue to the issue of the
+correct next packet.
 
 The divider is shared by all contexts and takes a fixed number of cycles of
 divider time. A divide does not hold up its packet. Its destination stays in
