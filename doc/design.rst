@@ -20,22 +20,39 @@ prefix ``dkd_`` and the top is ``dkd_top``.
 Units
 -----
 
-================= ============================================================ ===================================================
-Unit              Modules                                                      Job
-================= ============================================================ ===================================================
-Fetch             ``dkd_fetch``, ``dkd_fetch_port``, ``dkd_itcm``,              two fetch ports, I-TCM, prediction, packet
-                  ``dkd_bpred``, ``dkd_ras``, ``dkd_pktbuf``, ``dkd_decode``    buffers, decode
-Merge and issue   ``dkd_merge``, ``dkd_scoreboard``, ``dkd_arb``                per-slot arbitration, hazards
-Pipeline          ``dkd_pipe``, ``dkd_opcap``, ``dkd_bypass``, ``dkd_trap``     RD to WB, operand capture, bypass, commit, flush,
-                                                                               traps
-Register files    ``dkd_regbank``, ``dkd_accbank``                              per-context registers and accumulators
-Execution         ``dkd_alu``, ``dkd_mac``, ``dkd_div``, ``dkd_bru``            two ALUs, the MAC, the shared divider, branches
-Control           ``dkd_csr``, ``dkd_sched``, ``dkd_intc``, ``dkd_debug``       CSRs, context states, interrupts, halt and resume
-Load/store        ``dkd_lsu``, ``dkd_dtcm``, ``dkd_stbuf``                      D-TCM banks, store buffers, device path, LR/SC
-Bus interface     ``dkd_axi_master``, ``dkd_axi_slave``, ``dkd_apb_regs``,      AXI4 master, AXI4 TCM slave, system registers,
-                  ``dkd_counters``                                             counters
-Primitives        ``dkd_ram_sp``, ``dkd_fifo``                                  RAM wrapper, FIFO
-================= ============================================================ ===================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - Fetch
+     - ``dkd_fetch``, ``dkd_fetch_port``, ``dkd_itcm``, ``dkd_bpred``, ``dkd_ras``, ``dkd_pktbuf``, ``dkd_decode``
+     - two fetch ports, I-TCM, prediction, packet buffers, decode
+   * - Merge and issue
+     - ``dkd_merge``, ``dkd_scoreboard``, ``dkd_arb``
+     - per-slot arbitration, hazards
+   * - Pipeline
+     - ``dkd_pipe``, ``dkd_opcap``, ``dkd_bypass``, ``dkd_trap``
+     - RD to WB, operand capture, bypass, commit, flush, traps
+   * - Register files
+     - ``dkd_regbank``, ``dkd_accbank``
+     - per-context registers and accumulators
+   * - Execution
+     - ``dkd_alu``, ``dkd_mac``, ``dkd_div``, ``dkd_bru``
+     - two ALUs, the MAC, the shared divider, branches
+   * - Control
+     - ``dkd_csr``, ``dkd_sched``, ``dkd_intc``, ``dkd_debug``
+     - CSRs, context states, interrupts, halt and resume
+   * - Load/store
+     - ``dkd_lsu``, ``dkd_dtcm``, ``dkd_stbuf``
+     - D-TCM banks, store buffers, device path, LR/SC
+   * - Bus interface
+     - ``dkd_axi_master``, ``dkd_axi_slave``, ``dkd_apb_regs``, ``dkd_counters``
+     - AXI4 master, AXI4 TCM slave, system registers, counters
+   * - Primitives
+     - ``dkd_ram_sp``, ``dkd_fifo``
+     - RAM wrapper, FIFO
 
 Pipeline
 --------

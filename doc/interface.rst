@@ -119,34 +119,129 @@ System registers
 
 Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
 
-=========== ================= ====== ============ ===========================================================
-Offset      Name              Access Reset        Content
-=========== ================= ====== ============ ===========================================================
-0x0000      ``ID``            RO     0x444B0100   block identifier
-0x0004      ``PRIMARY``       RW     0            bits 1:0 primary-select register
-0x0008      ``BUSERR``        W1C    0            bit c: a device write of context c got an error response
-0x000C      ``BUSERR_ADDR``   RO     0            address of the last failed device write
-0x0010      ``CTX_STATE``     RO     see text     bits 4c+2:4c state of context c
-0x0014      ``RQ_COUNT``      RO     0            entries in the ready queue
-0x0100      ``CNT_CTRL``      RW     1            bit 0 counters enabled, bit 1 write 1 to clear all
-0x0108      ``CNT_CYCLE_LO``  RO     0            cycle counter, low word
-0x010C      ``CNT_CYCLE_HI``  RO     0            cycle counter, high word
-0x0110+4s   ``CNT_ISSUE[s]``  RO     0            operations issued on slot s
-0x0120+4c   ``CNT_RETPKT[c]`` RO     0            packets retired by context c
-0x0130+4c   ``CNT_RETOP[c]``  RO     0            operations retired by context c
-0x0140      ``CNT_PSTALL``    RO     0            cycles the primary had a packet but did not issue it
-0x1000+4n   ``INTC_CFG[n]``   RW     0            source n: bits 3:0 priority (0 off), bit 4 edge, bit 5
-                                                  enable, bits 9:8 target context
-0x1100      ``INTC_PEND_LO``  W1C    0            pending sources 31:0 (W1C clears edge sources)
-0x1104      ``INTC_PEND_HI``  W1C    0            pending sources 63:32
-0x1110+4c   ``INTC_THRESH[c]`` RW    0            bits 3:0 threshold of context c
-0x1120      ``INTC_LEVEL_LO`` RO     0            sampled source levels 31:0
-0x1124      ``INTC_LEVEL_HI`` RO     0            sampled source levels 63:32
-0x2000+256c ``DBG_CTRL[c]``   WO     0            bit 0 halt, bit 1 resume (bit 2 step, not in this release)
-0x2004+256c ``DBG_STATUS[c]`` RO     0            bit 0 halted, bits 6:4 state
-0x2008+256c ``DBG_PC[c]``     RW     0            PC of the context, writable while halted
-0x200C+256c ``DBG_CAUSE[c]``  RO     0            bit 0 halted on request, bit 1 halted at boot
-=========== ================= ====== ============ ===========================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x444B0100
+     - block identifier
+   * - 0x0004
+     - ``PRIMARY``
+     - RW
+     - 0
+     - bits 1:0 primary-select register
+   * - 0x0008
+     - ``BUSERR``
+     - W1C
+     - 0
+     - bit c: a device write of context c got an error response
+   * - 0x000C
+     - ``BUSERR_ADDR``
+     - RO
+     - 0
+     - address of the last failed device write
+   * - 0x0010
+     - ``CTX_STATE``
+     - RO
+     - see text
+     - bits 4c+2:4c state of context c
+   * - 0x0014
+     - ``RQ_COUNT``
+     - RO
+     - 0
+     - entries in the ready queue
+   * - 0x0100
+     - ``CNT_CTRL``
+     - RW
+     - 1
+     - bit 0 counters enabled, bit 1 write 1 to clear all
+   * - 0x0108
+     - ``CNT_CYCLE_LO``
+     - RO
+     - 0
+     - cycle counter, low word
+   * - 0x010C
+     - ``CNT_CYCLE_HI``
+     - RO
+     - 0
+     - cycle counter, high word
+   * - 0x0110+4s
+     - ``CNT_ISSUE[s]``
+     - RO
+     - 0
+     - operations issued on slot s
+   * - 0x0120+4c
+     - ``CNT_RETPKT[c]``
+     - RO
+     - 0
+     - packets retired by context c
+   * - 0x0130+4c
+     - ``CNT_RETOP[c]``
+     - RO
+     - 0
+     - operations retired by context c
+   * - 0x0140
+     - ``CNT_PSTALL``
+     - RO
+     - 0
+     - cycles the primary had a packet but did not issue it
+   * - 0x1000+4n
+     - ``INTC_CFG[n]``
+     - RW
+     - 0
+     - source n: bits 3:0 priority (0 off), bit 4 edge, bit 5 enable, bits 9:8 target context
+   * - 0x1100
+     - ``INTC_PEND_LO``
+     - W1C
+     - 0
+     - pending sources 31:0 (W1C clears edge sources)
+   * - 0x1104
+     - ``INTC_PEND_HI``
+     - W1C
+     - 0
+     - pending sources 63:32
+   * - 0x1110+4c
+     - ``INTC_THRESH[c]``
+     - RW
+     - 0
+     - bits 3:0 threshold of context c
+   * - 0x1120
+     - ``INTC_LEVEL_LO``
+     - RO
+     - 0
+     - sampled source levels 31:0
+   * - 0x1124
+     - ``INTC_LEVEL_HI``
+     - RO
+     - 0
+     - sampled source levels 63:32
+   * - 0x2000+256c
+     - ``DBG_CTRL[c]``
+     - WO
+     - 0
+     - bit 0 halt, bit 1 resume (bit 2 step, not in this release)
+   * - 0x2004+256c
+     - ``DBG_STATUS[c]``
+     - RO
+     - 0
+     - bit 0 halted, bits 6:4 state
+   * - 0x2008+256c
+     - ``DBG_PC[c]``
+     - RW
+     - 0
+     - PC of the context, writable while halted
+   * - 0x200C+256c
+     - ``DBG_CAUSE[c]``
+     - RO
+     - 0
+     - bit 0 halted on request, bit 1 halted at boot
 
 The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
 WFI and 4 halted. After reset context 0 is running, or halted with ``DBG_PC``
