@@ -16,6 +16,7 @@ module dkd_arb_chk #(
   localparam int Bound = (1 << PRIO_W) - 1 + NREQ - 1;
 
   logic [NREQ-1:0] won;
+  logic boost_held;
   int granted;
   int free_cnt;
   int req_cnt;
@@ -23,8 +24,10 @@ module dkd_arb_chk #(
   always_comb begin
     won = '0;
     granted = 0;
+    boost_held = free != '0;
     for (int g = 0; g < NGNT; g++) begin
       won |= gnt[g*NREQ+:NREQ];
+      if (free[g] && (gnt[g*NREQ+:NREQ] & boost) == '0) boost_held = 1'b0;
       granted += $countones(gnt[g*NREQ+:NREQ]);
     end
     free_cnt = $countones(free);
@@ -32,7 +35,7 @@ module dkd_arb_chk #(
   end
 
   // free cycles lost since the last grant, restarted when the base priorities change,
-  // leaving out the cycles in which a boosted requester was granted
+  // leaving out the cycles in which boosted requesters took every free slot
   logic [7:0] wait_reg[NREQ];
   logic [NREQ*PRIO_W-1:0] prio_reg;
 
@@ -40,8 +43,7 @@ module dkd_arb_chk #(
     prio_reg <= prio;
     for (int i = 0; i < NREQ; i++) begin
       if (!rst_n || won[i] || !req[i] || prio != prio_reg) wait_reg[i] <= 8'd0;
-      else if (free != '0 && (won & boost) == '0 && wait_reg[i] != 8'hFF)
-        wait_reg[i] <= wait_reg[i] + 8'd1;
+      else if (free != '0 && !boost_held && wait_reg[i] != 8'hFF) wait_reg[i] <= wait_reg[i] + 8'd1;
     end
   end
 

@@ -1,11 +1,11 @@
 # single: four requesters and one grant, the slot 2 and slot 3 arbiters of the
 # four-context merge. dual: four requesters and two grants, the alu arbiter of the
-# two-context merge. The reach tasks show that the bound of 18 is attained. The order
-# tasks prove by induction, with four and with eight requesters, that a boosted
-# requester is never passed over for one without boost. That holds in every state,
-# so the order tasks leave out the bound. single and dual tie the boost off, because a
-# free boost input that keeps one requester winning for many cycles lets the others
-# age past the point where the bound argument holds.
+# two-context merge. The boost is a free input in every task. The bound counts free
+# cycles that a requester loses, except those in which boosted requesters took every
+# free slot. The reach tasks show that the bound of 18 is attained. The order tasks
+# prove by induction, with four and with eight requesters, that a boosted requester
+# is never passed over for one without boost. That holds in every state, so the order
+# tasks leave out the bound.
 [tasks]
 single
 dual
@@ -41,10 +41,10 @@ order_single: read -formal -DDKD_ARB_ORDER dkd_arb.v dkd_arb_prove.sv
 order_dual: read -formal -DDKD_ARB_ORDER dkd_arb.v dkd_arb_prove.sv
 single: read -formal dkd_arb.v dkd_arb_prove.sv
 dual: read -formal dkd_arb.v dkd_arb_prove.sv
-single: chparam -set NREQ 4 -set NGNT 1 -set BOOST 0 dkd_arb_prove
+single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
 order_single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
 reach_single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
-dual: chparam -set NREQ 4 -set NGNT 2 -set BOOST 0 dkd_arb_prove
+dual: chparam -set NREQ 4 -set NGNT 2 dkd_arb_prove
 order_dual: chparam -set NREQ 8 -set NGNT 2 dkd_arb_prove
 reach_dual: chparam -set NREQ 4 -set NGNT 2 dkd_arb_prove
 prep -top dkd_arb_prove

@@ -2,13 +2,12 @@ module dkd_arb_prove #(
     parameter integer NREQ   = 4,
     parameter integer NGNT   = 1,
     parameter integer PRIO_W = 4,
-    parameter integer AGE_W  = 5,
-    parameter integer BOOST  = 1
+    parameter integer AGE_W  = 5
 ) (
     input wire            clk,
     input wire            rst_n,
     input wire [NREQ-1:0] req,
-    input wire [NREQ-1:0] boost_in,
+    input wire [NREQ-1:0] boost,
     input wire [NGNT-1:0] free
 );
 
@@ -20,7 +19,6 @@ module dkd_arb_prove #(
   (* anyconst *)reg  [NREQ*PRIO_W-1:0] prio;
 
   wire [  NGNT*NREQ-1:0] gnt;
-  wire [       NREQ-1:0] boost = (BOOST != 0) ? boost_in : {NREQ{1'b0}};
 
   dkd_arb #(
       .NREQ  (NREQ),
@@ -42,10 +40,11 @@ module dkd_arb_prove #(
   always @(*) if (init_reg) assume (!rst_n);
 
   // free cycles a requester has lost since it last issued or stopped asking, leaving
-  // out the cycles in which a boosted requester was granted
-  reg  [WaitW-1:0] wait_reg                   [0:NREQ-1];
+  // out the cycles in which boosted requesters took every free slot
+  reg  [WaitW-1:0] wait_reg     [0:NREQ-1];
   wire [ NREQ-1:0] won;
-  wire             boost_won = |(won & boost);
+  wire [ NGNT-1:0] slot_boosted;
+  wire             boost_held;
 
   genvar i;
   generate
@@ -54,11 +53,15 @@ module dkd_arb_prove #(
     end else begin : g_two
       assign won = gnt[NREQ-1:0] | gnt[2*NREQ-1:NREQ];
     end
+    for (i = 0; i < NGNT; i = i + 1) begin : g_slot
+      assign slot_boosted[i] = |(gnt[i*NREQ+:NREQ] & boost);
+    end
+    assign boost_held = |free && ((slot_boosted | ~free) == {NGNT{1'b1}});
     for (i = 0; i < NREQ; i = i + 1) begin : g_wait
       always @(posedge clk) begin
         if (!rst_n || won[i] || !req[i]) begin
           wait_reg[i] <= {WaitW{1'b0}};
-        end else if (|free && !boost_won && wait_reg[i] != WaitMax) begin
+        end else if (|free && !boost_held && wait_reg[i] != WaitMax) begin
           wait_reg[i] <= wait_reg[i] + 1'b1;
         end
       end

@@ -32,9 +32,9 @@ module dkd_arb #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ NREQ-1:0] won;
   wire             any_free = |free;
+  wire             boost_held;
 
-  // ordering key, boost above effective priority, ties to the requester closest after
-  // the pointer
+  // ordering key, boost above effective priority, ties to the first one after the pointer
   genvar i;
   genvar j;
   generate
@@ -64,12 +64,15 @@ module dkd_arb #(
     if (NGNT == 1) begin : g_one
       assign gnt = free[0] ? rank0 : {NREQ{1'b0}};
       assign won = gnt;
+      assign boost_held = |(gnt & boost);
     end else begin : g_two
       wire [NREQ-1:0] gnt_first = free[0] ? rank0 : {NREQ{1'b0}};
       wire [NREQ-1:0] gnt_second = free[0] ? (free[1] ? rank1 : {NREQ{1'b0}})
                                            : (free[1] ? rank0 : {NREQ{1'b0}});
       assign gnt = {gnt_second, gnt_first};
       assign won = gnt_first | gnt_second;
+      assign boost_held = any_free & (~free[0] | |(gnt_first & boost))
+                        & (~free[1] | |(gnt_second & boost));
     end
   endgenerate
 
@@ -90,16 +93,18 @@ module dkd_arb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       rr_reg <= {IdxW{1'b0}};
-    end else if (top_valid) begin
+    end else if (top_valid && !boost_held) begin
       rr_reg <= ({1'b0, top_index} == NreqWord - 1'b1) ? {IdxW{1'b0}} : top_index + 1'b1;
     end
   end
 
   // aging, cleared by a grant or a dropped request. With steady base priorities a
-  // requester loses at most 2**PRIO_W - 1 + NREQ - 1 free cycles in a row, because
-  // past 2**PRIO_W - 1 losses every other requester can beat it only once more, so
-  // AGE_W must hold that count without saturating. Cycles lost to a boosted requester
-  // are not part of that count but still age the loser.
+  // requester loses at most 2**PRIO_W - 1 + NREQ - 1 counted free cycles in a row,
+  // because past 2**PRIO_W - 1 losses every other requester can beat it only once
+  // more, so AGE_W must hold that count without saturating.
+  // Ages and the pointer stand still in a cycle in which boosted requesters take
+  // every free grant. Aging through such cycles let a long boost push the losers
+  // into saturation, where a low-priority waiter can no longer catch up.
   integer n;
   always @(posedge clk) begin
     for (n = 0; n < NREQ; n = n + 1) begin
@@ -107,7 +112,7 @@ module dkd_arb #(
         age_reg[n] <= {AGE_W{1'b0}};
       end else if (won[n] || !req[n]) begin
         age_reg[n] <= {AGE_W{1'b0}};
-      end else if (any_free && age_reg[n] != AgeMax) begin
+      end else if (any_free && !boost_held && age_reg[n] != AgeMax) begin
         age_reg[n] <= age_reg[n] + 1'b1;
       end
     end

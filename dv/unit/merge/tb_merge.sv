@@ -12,6 +12,7 @@ module tb_merge;
   localparam int SlotBound = 18;
   localparam int BoostAluBound = 5;
   localparam int BoostSlotBound = 2;
+  localparam int ProgressTarget = 32;
   localparam int WatchdogCycles = 4000;
   localparam int RegRange = 8;
   localparam logic [3:0] FuMul = `DKD_FU_MUL;
@@ -170,6 +171,8 @@ module tb_merge;
   logic              r_div                [NI] [C] [2];
   int                wait_cnt             [NI] [C] [4];
   int                wait_max             [NI] [2];
+  int                total_cnt            [NI] [C] [4];
+  int                total_max            [NI] [2];
   int                boost_wait_max       [NI] [2];
   longint            boost_pkts           [NI];
   longint            boost_mg_cycles      [NI];
@@ -654,6 +657,27 @@ module tb_merge;
         logic slot_open;
         ready = c != p && go_c[c] && pend[k] && (k < 3 || after[2:0] == 3'd0);
         slot_open = (k < 2) ? (free_alu > 0) : !prim_slots[k];
+
+        // every free cycle, boosted wins included
+        if (!ready || now_pos[i][c][k]) begin
+          total_cnt[i][c][k] = 0;
+        end else if (slot_open && !m_boost[i][c]) begin
+          total_cnt[i][c][k]++;
+          if (total_cnt[i][c][k] > ProgressTarget)
+            $fatal(
+                1,
+                "cycle %0d inst %0d: ctx %0d pos %0d waited %0d free cycles with boosted ones",
+                cycle,
+                i,
+                c,
+                k,
+                total_cnt[i][c][k]
+            );
+          if (total_cnt[i][c][k] > total_max[i][k<2?0 : 1])
+            total_max[i][k<2?0 : 1] = total_cnt[i][c][k];
+        end
+
+        // free cycles as the arbiter counts them
         if (!ready || now_pos[i][c][k]) begin
           wait_cnt[i][c][k] = 0;
         end else if (slot_open && m_boost[i][c]) begin
@@ -670,7 +694,7 @@ module tb_merge;
             );
           if (wait_cnt[i][c][k] > boost_wait_max[i][k<2?0 : 1])
             boost_wait_max[i][k<2?0 : 1] = wait_cnt[i][c][k];
-        end else if (slot_open && !boost_took(i, k)) begin
+        end else if (slot_open && !boost_took(i, k, prim_slots)) begin
           wait_cnt[i][c][k]++;
           if (wait_cnt[i][c][k] > ((k < 2) ? AluBound : SlotBound))
             $fatal(
@@ -689,16 +713,21 @@ module tb_merge;
     end
   endtask
 
-  // a boosted context took a slot of this kind, such cycles do not count as a loss
-  function automatic logic boost_took(int i, int k);
+  // boosted contexts took every free slot of this kind, such cycles do not count as a loss
+  function automatic logic boost_took(int i, int k, logic [S-1:0] prim_slots);
     logic [1:0] ctx;
     logic sec;
+    logic took;
+    took = 1'b0;
     for (int s = 0; s < S; s++) begin
-      ctx = is_ctx[i][s*2+:2];
-      sec = !(primary_valid && ctx == primary_ctx);
-      if (is_valid[i][s] && slot_fits(s, k) && sec && m_boost[i][ctx]) return 1'b1;
+      if (slot_fits(s, k) && !prim_slots[s]) begin
+        ctx = is_ctx[i][s*2+:2];
+        sec = !(primary_valid && ctx == primary_ctx);
+        if (!(is_valid[i][s] && sec && m_boost[i][ctx])) return 1'b0;
+        took = 1'b1;
+      end
     end
-    return 1'b0;
+    return took;
   endfunction
 
   // model state after the cycle
@@ -917,7 +946,10 @@ module tb_merge;
           r_store[i][c][a] = 1'b0;
           r_div[i][c][a] = 1'b0;
         end
-        for (int k = 0; k < 4; k++) wait_cnt[i][c][k] = 0;
+        for (int k = 0; k < 4; k++) begin
+          wait_cnt[i][c][k]  = 0;
+          total_cnt[i][c][k] = 0;
+        end
         ev_kill_all[i][c] = 1'b0;
         ev_kill_young[i][c] = 1'b0;
         ev_redirect[i][c] = 1'b0;
@@ -958,6 +990,8 @@ module tb_merge;
       split_pkts[i] = 0;
       wait_max[i][0] = 0;
       wait_max[i][1] = 0;
+      total_max[i][0] = 0;
+      total_max[i][1] = 0;
       boost_wait_max[i][0] = 0;
       boost_wait_max[i][1] = 0;
       boost_pkts[i] = 0;
@@ -1045,7 +1079,10 @@ module tb_merge;
             irq_left[i][c] = 0;
             en_off[i][c] = 0;
             base_prio[i][c] = (c == C - 1) ? 4'd0 : 4'd15;
-            for (int k = 0; k < 4; k++) wait_cnt[i][c][k] = 0;
+            for (int k = 0; k < 4; k++) begin
+              wait_cnt[i][c][k]  = 0;
+              total_cnt[i][c][k] = 0;
+            end
           end
           $display("inst %0d: longest wait before the stress phase, alu %0d, mac/ls %0d", i,
                    wait_max[i][0], wait_max[i][1]);
@@ -1107,6 +1144,8 @@ module tb_merge;
           $display(
               "inst %0d: longest wait in free cycles, alu %0d (bound %0d), mac/ls %0d (bound %0d)",
               i, wait_max[i][0], AluBound, wait_max[i][1], SlotBound);
+          $display("inst %0d: longest wait with boosted cycles, alu %0d, mac/ls %0d (target %0d)",
+                   i, total_max[i][0], total_max[i][1], ProgressTarget);
           $display(
               "inst %0d: boosted packets %0d, longest wait alu %0d (bound %0d), mac/ls %0d (bound %0d), cycles ready in mg %0d max %0d",
               i, boost_pkts[i], boost_wait_max[i][0], BoostAluBound, boost_wait_max[i][1],
