@@ -131,7 +131,14 @@ required 32.
 The first packet of an interrupt handler on a secondary wins every slot free
 to secondaries over the other secondaries, from the entry until that packet
 has issued. A context woken from WFI has nothing in flight, so its handler's
-first packet waits only for slots that the primary uses.
+first packet waits only for slots that the primary uses. A cycle in which
+boosted operations take every free slot of an arbiter neither ages the losers
+nor moves the round-robin pointer, and the bound above does not count it. Such
+cycles still count against the progress target. A handler's first packet takes
+at most two grants on the ALU pair and one on slot 2 or 3, so a wait during
+which each other context is entered at most once lasts at most 21 free cycles
+on slots 2 and 3 and 28 on the ALU pair. The bound on the ALU pair is argued
+and simulated, while the bound on slots 2 and 3 is proved.
 
 The scoreboard of each context holds the destinations of loads and MAC-unit
 results in RD, of divides until their result is written, and of a load that
