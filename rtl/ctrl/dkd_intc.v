@@ -1,27 +1,27 @@
 `include "dkd_defs.vh"
 
 module dkd_intc (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire [                      63:0] irq_src,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [                     63:0] irq_src,
     /* verilator lint_off UNUSEDSIGNAL */
     // word registers, the byte offset is ignored
-    input  wire                              rb_valid,
-    input  wire                              rb_write,
-    input  wire [           `DKD_SYS_AW-1:0] rb_addr,
-    input  wire [                      31:0] rb_wdata,
-    input  wire [                       3:0] rb_strb,
+    input  wire                             rb_valid,
+    input  wire                             rb_write,
+    input  wire [          `DKD_SYS_AW-1:0] rb_addr,
+    input  wire [                     31:0] rb_wdata,
+    input  wire [                      3:0] rb_strb,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [                      31:0] rb_rdata,
-    output wire                              rb_err,
-    input  wire [             `DKD_NCTX-1:0] irq_ack,
+    output wire [                     31:0] rb_rdata,
+    output wire                             rb_err,
+    input  wire [            `DKD_NCTX-1:0] irq_ack,
     input  wire [`DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level,
-    input  wire [             `DKD_NCTX-1:0] ctx_irq_en,
-    input  wire [             `DKD_NCTX-1:0] loc_pending,
-    output wire [             `DKD_NCTX-1:0] irq_req,
-    output wire [           `DKD_NCTX*7-1:0] irq_code,
+    input  wire [            `DKD_NCTX-1:0] ctx_irq_en,
+    input  wire [            `DKD_NCTX-1:0] loc_pending,
+    output wire [            `DKD_NCTX-1:0] irq_req,
+    output wire [          `DKD_NCTX*7-1:0] irq_code,
     output wire [`DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio,
-    output wire [             `DKD_NCTX-1:0] irq_pending_any
+    output wire [            `DKD_NCTX-1:0] irq_pending_any
 );
 
   localparam integer NumSrc = 64;
@@ -43,27 +43,27 @@ module dkd_intc (
   localparam [15:0] OffLevelLo = `DKD_SR_INTC_LEVEL_LO;
   localparam [15:0] OffLevelHi = `DKD_SR_INTC_LEVEL_HI;
 
-  reg  [              NumSrc-1:0] src_reg;
-  reg  [              NumSrc-1:0] src_prev_reg;
-  reg  [              NumSrc-1:0] edge_pend_reg;
-  reg  [              NumSrc-1:0] clear_d1_reg;
-  reg  [              NumSrc-1:0] clear_d2_reg;
+  reg [               NumSrc-1:0] src_reg;
+  reg [               NumSrc-1:0] src_prev_reg;
+  reg [               NumSrc-1:0] edge_pend_reg;
+  reg [               NumSrc-1:0] clear_d1_reg;
+  reg [               NumSrc-1:0] clear_d2_reg;
 
-  reg  [        NumSrc*PrioW-1:0] cfg_prio_reg;
-  reg  [              NumSrc-1:0] cfg_edge_reg;
-  reg  [              NumSrc-1:0] cfg_en_reg;
-  reg  [         NumSrc*CtxW-1:0] cfg_target_reg;
-  reg  [        NumCtx*PrioW-1:0] thresh_reg;
+  reg [         NumSrc*PrioW-1:0] cfg_prio_reg;
+  reg [               NumSrc-1:0] cfg_edge_reg;
+  reg [               NumSrc-1:0] cfg_en_reg;
+  reg [          NumSrc*CtxW-1:0] cfg_target_reg;
+  reg [         NumCtx*PrioW-1:0] thresh_reg;
 
-  reg  [NumCtx*NumGroup*CandW-1:0] group_best_reg;
-  reg  [              NumCtx-1:0] any_reg;
-  reg  [        NumCtx*CandW-1:0] win_reg;
+  reg [NumCtx*NumGroup*CandW-1:0] group_best_reg;
+  reg [               NumCtx-1:0] any_reg;
+  reg [         NumCtx*CandW-1:0] win_reg;
 
-  reg  [                    31:0] rdata_reg;
+  reg [                     31:0] rdata_reg;
   reg                             err_reg;
 
   // best candidate of two, the lower source number wins a tie
-  function [CandW-1:0] pick;
+  function automatic [CandW-1:0] pick;
     input [CandW-1:0] low;
     input [CandW-1:0] high;
     begin
@@ -71,7 +71,7 @@ module dkd_intc (
     end
   endfunction
 
-  function [CandW-1:0] best_of_group;
+  function automatic [CandW-1:0] best_of_group;
     input [GroupSize*CandW-1:0] cand;
     reg [CandW-1:0] level1[0:3];
     reg [CandW-1:0] level2[0:1];
@@ -87,23 +87,22 @@ module dkd_intc (
   endfunction
 
   // register access decode
-  wire             in_block = rb_valid & (rb_addr[15:12] == OffCfg[15:12]);
-  wire [     11:0] offset = {rb_addr[11:2], 2'b00};
-  wire             sel_cfg = (offset[11:8] == OffCfg[11:8]);
-  wire             sel_pend_lo = (offset == OffPendLo[11:0]);
-  wire             sel_pend_hi = (offset == OffPendHi[11:0]);
-  wire             sel_thresh = (offset[11:4] == OffThresh[11:4]);
-  wire             sel_level_lo = (offset == OffLevelLo[11:0]);
-  wire             sel_level_hi = (offset == OffLevelHi[11:0]);
-  wire             mapped = sel_cfg | sel_pend_lo | sel_pend_hi | sel_thresh | sel_level_lo
-                          | sel_level_hi;
-  wire             read_only = sel_level_lo | sel_level_hi;
+  wire in_block = rb_valid & (rb_addr[15:12] == OffCfg[15:12]);
+  wire [11:0] offset = {rb_addr[11:2], 2'b00};
+  wire sel_cfg = (offset[11:8] == OffCfg[11:8]);
+  wire sel_pend_lo = (offset == OffPendLo[11:0]);
+  wire sel_pend_hi = (offset == OffPendHi[11:0]);
+  wire sel_thresh = (offset[11:4] == OffThresh[11:4]);
+  wire sel_level_lo = (offset == OffLevelLo[11:0]);
+  wire sel_level_hi = (offset == OffLevelHi[11:0]);
+  wire mapped = sel_cfg | sel_pend_lo | sel_pend_hi | sel_thresh | sel_level_lo | sel_level_hi;
+  wire read_only = sel_level_lo | sel_level_hi;
   wire [SrcW-1:0] cfg_index = offset[SrcW+1:2];
   wire [CtxW-1:0] thresh_index = offset[CtxW+1:2];
-  wire [    31:0] byte_mask = {{8{rb_strb[3]}}, {8{rb_strb[2]}}, {8{rb_strb[1]}}, {8{rb_strb[0]}}};
+  wire [31:0] byte_mask = {{8{rb_strb[3]}}, {8{rb_strb[2]}}, {8{rb_strb[1]}}, {8{rb_strb[0]}}};
 
-  wire             cfg_we = in_block & rb_write & sel_cfg;
-  wire             thresh_we = in_block & rb_write & sel_thresh & rb_strb[0];
+  wire cfg_we = in_block & rb_write & sel_cfg;
+  wire thresh_we = in_block & rb_write & sel_thresh & rb_strb[0];
   wire [NumSrc-1:0] w1c_mask = {
     (in_block & rb_write & sel_pend_hi) ? (rb_wdata & byte_mask) : 32'd0,
     (in_block & rb_write & sel_pend_lo) ? (rb_wdata & byte_mask) : 32'd0
@@ -116,6 +115,8 @@ module dkd_intc (
   // per-context winners on the output side
   wire [NumCtx-1:0] win_valid;
   wire [NumCtx-1:0] win_stale;
+  // the winners lag the pending bits by two cycles, so a source cleared in either of the
+  // last two cycles is masked here rather than presented again from stale state
   wire [NumSrc-1:0] recent_clear = clear_d1_reg | clear_d2_reg;
   wire [NumSrc-1:0] ack_clear;
 
@@ -139,8 +140,7 @@ module dkd_intc (
     for (n = 0; n < NumSrc; n = n + 1) begin : g_ack
       wire [NumCtx-1:0] hit;
       for (c = 0; c < NumCtx; c = c + 1) begin : g_ctx
-        assign hit[c] = irq_ack[c] & win_valid[c] & ~win_stale[c]
-                      & (win_reg[c*CandW+:SrcW] == n);
+        assign hit[c] = irq_ack[c] & win_valid[c] & ~win_stale[c] & (win_reg[c*CandW+:SrcW] == n);
       end
       assign ack_clear[n] = |hit;
     end
@@ -189,15 +189,15 @@ module dkd_intc (
   end
 
   // stage 1, eligibility and groups of eight
-  reg [NumCtx*NumGroup*CandW-1:0] group_best_next;
-  reg [              NumCtx-1:0] any_next;
-  reg [      GroupSize*CandW-1:0] group_cand;
-  reg [                PrioW-1:0] src_prio;
-  reg [                 CtxW-1:0] src_target;
-  reg                             eligible;
-  integer ci;
-  integer gi;
-  integer si;
+  reg     [NumCtx*NumGroup*CandW-1:0] group_best_next;
+  reg     [               NumCtx-1:0] any_next;
+  reg     [      GroupSize*CandW-1:0] group_cand;
+  reg     [                PrioW-1:0] src_prio;
+  reg     [                 CtxW-1:0] src_target;
+  reg                                 eligible;
+  integer                             ci;
+  integer                             gi;
+  integer                             si;
 
   always @* begin
     any_next = {NumCtx{1'b0}};
@@ -219,13 +219,15 @@ module dkd_intc (
   end
 
   // stage 2, best of the eight group winners
-  reg [NumCtx*CandW-1:0] win_next;
+  wire [NumCtx*CandW-1:0] win_next;
 
-  always @* begin
-    for (ci = 0; ci < NumCtx; ci = ci + 1) begin
-      win_next[ci*CandW+:CandW] = best_of_group(group_best_reg[ci*NumGroup*CandW+:NumGroup*CandW]);
+  generate
+    for (c = 0; c < NumCtx; c = c + 1) begin : g_stage2
+      assign win_next[c*CandW+:CandW] = best_of_group(
+          group_best_reg[c*NumGroup*CandW+:NumGroup*CandW]
+      );
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -70,32 +70,32 @@ module tb_intc;
   } cand_t;
 
   // loop bounds are variables so that the model loops are not unrolled
-  int num_src = NumSrc;
-  int num_ctx = NumCtx;
+  int                 num_src = NumSrc;
+  int                 num_ctx = NumCtx;
 
-  cfg_t        m_cfg    [NumSrc];
-  logic [ 3:0] m_thresh [NumCtx];
-  logic [63:0] m_sample;
-  logic [63:0] m_prev;
-  logic [63:0] m_latched;
-  logic [63:0] m_clear_d1;
-  logic [63:0] m_clear_d2;
-  cand_t       m_win_d1 [NumCtx];
-  cand_t       m_win_d2 [NumCtx];
-  logic [NumCtx-1:0] m_any_d1;
+  cfg_t               m_cfg              [NumSrc];
+  logic  [       3:0] m_thresh           [NumCtx];
+  logic  [      63:0] m_sample;
+  logic  [      63:0] m_prev;
+  logic  [      63:0] m_latched;
+  logic  [      63:0] m_clear_d1;
+  logic  [      63:0] m_clear_d2;
+  cand_t              m_win_d1           [NumCtx];
+  cand_t              m_win_d2           [NumCtx];
+  logic  [NumCtx-1:0] m_any_d1;
 
   // pending read back one cycle after a register read
-  logic        exp_rd_valid;
-  logic [31:0] exp_rd_data;
-  logic        exp_rd_err;
+  logic               exp_rd_valid;
+  logic  [      31:0] exp_rd_data;
+  logic               exp_rd_err;
 
-  int n_checks = 0;
-  int n_req = 0;
-  int n_ack_edge = 0;
-  int n_suppressed = 0;
-  int n_reg_checks = 0;
-  int n_level_block = 0;
-  int n_thresh_block = 0;
+  int                 n_checks = 0;
+  int                 n_req = 0;
+  int                 n_ack_edge = 0;
+  int                 n_suppressed = 0;
+  int                 n_reg_checks = 0;
+  int                 n_level_block = 0;
+  int                 n_thresh_block = 0;
 
   function automatic logic [63:0] model_pend();
     logic [63:0] rise = m_sample & ~m_prev;
@@ -120,7 +120,8 @@ module tb_intc;
     return best;
   endfunction
 
-  function automatic logic [31:0] model_read(logic [15:0] addr, output logic err, input logic write);
+  function automatic logic [31:0] model_read(logic [15:0] addr, output logic err,
+                                             input logic write);
     logic [15:0] word = {addr[15:2], 2'b00};
     logic [63:0] pend = model_pend();
     err = 1'b0;
@@ -165,6 +166,8 @@ module tb_intc;
   int ack_percent = 40;
   int reg_percent = 10;
   bit random_regs = 1'b1;
+  bit shuffle_context = 1'b0;
+  bit clear_context = 1'b0;
   int step_count = 0;
   logic [NumCtx-1:0] seen_req;
 
@@ -180,31 +183,33 @@ module tb_intc;
     reg_op_t op;
     int kind = $urandom_range(9);
     op.valid = 1'b1;
-    op.strb = 4'hF;
-    op.data = $urandom;
+    op.strb  = 4'hF;
+    op.data  = $urandom;
     if (kind <= 2) begin
       op.write = 1'b1;
-      op.addr = `DKD_SR_INTC_CFG0 + 16'(4 * $urandom_range(NumSrc - 1));
-      op.strb = 4'($urandom_range(15));
+      op.addr  = `DKD_SR_INTC_CFG0 + 16'(4 * $urandom_range(NumSrc - 1));
+      op.strb  = 4'($urandom_range(15));
     end else if (kind == 3) begin
       op.write = 1'b1;
-      op.addr = ($urandom_range(1) != 0) ? `DKD_SR_INTC_PEND_HI : `DKD_SR_INTC_PEND_LO;
-      op.data = $urandom & $urandom;
-      op.strb = 4'($urandom_range(15));
+      op.addr  = ($urandom_range(1) != 0) ? `DKD_SR_INTC_PEND_HI : `DKD_SR_INTC_PEND_LO;
+      op.data  = $urandom & $urandom;
+      op.strb  = 4'($urandom_range(15));
     end else if (kind == 4) begin
       op.write = 1'b1;
-      op.addr = `DKD_SR_INTC_THRESH0 + 16'(4 * $urandom_range(NumCtx - 1));
-      op.data = $urandom_range(4);
-      op.strb = 4'($urandom_range(15));
+      op.addr  = `DKD_SR_INTC_THRESH0 + 16'(4 * $urandom_range(NumCtx - 1));
+      op.data  = $urandom_range(4);
+      op.strb  = 4'($urandom_range(15));
     end else if (kind == 5) begin
       // anywhere in the block, writes only where they cannot disturb the configuration
-      op.addr = 16'h1000 + 16'($urandom_range(16'hFFF));
+      op.addr  = 16'h1000 + 16'($urandom_range(16'hFFF));
       op.write = 1'($urandom_range(1));
       if (op.addr < `DKD_SR_INTC_PEND_LO + 8 || op.addr[15:4] == 12'(`DKD_SR_INTC_THRESH0 >> 4))
         op.write = 1'b0;
     end else begin
       op.write = 1'b0;
-      case ($urandom_range(4))
+      case ($urandom_range(
+          4
+      ))
         0: op.addr = `DKD_SR_INTC_CFG0 + 16'(4 * $urandom_range(NumSrc - 1));
         1: op.addr = `DKD_SR_INTC_PEND_LO;
         2: op.addr = `DKD_SR_INTC_PEND_HI;
@@ -217,20 +222,33 @@ module tb_intc;
 
   // one cycle: drive the inputs, check the outputs, advance the model
   task automatic step(input logic [63:0] src_next, input bit allow_ack, input reg_op_t op);
-    cand_t       exp_win  [NumCtx];
-    logic        exp_req  [NumCtx];
-    logic [63:0] pend;
-    logic [63:0] recent;
-    logic [63:0] clear_now;
-    logic [63:0] w1c;
-    logic [31:0] mask;
-    logic        rd_err;
-    logic [31:0] rd_data;
+    cand_t        exp_win   [NumCtx];
+    logic         exp_req   [NumCtx];
+    logic  [63:0] pend;
+    logic  [63:0] recent;
+    logic  [63:0] clear_now;
+    logic  [63:0] w1c;
+    logic  [31:0] mask;
+    logic         rd_err;
+    logic  [31:0] rd_data;
 
     @(negedge clk);
     irq_src  = src_next;
     irq_ack  = '0;
     rb_valid = 1'b0;
+    if (clear_context) begin
+      ctx_level = '0;
+      ctx_irq_en = '1;
+      loc_pending = '0;
+      clear_context = 1'b0;
+    end
+    if (shuffle_context) begin
+      for (int c = 0; c < num_ctx; c++) begin
+        ctx_level[c*4+:4] = ($urandom_range(3) == 0) ? 4'($urandom_range(8)) : 4'd0;
+        ctx_irq_en[c] = ($urandom_range(9) != 0);
+        loc_pending[c] = ($urandom_range(9) == 0);
+      end
+    end
     #1;
 
     recent = m_clear_d1 | m_clear_d2;
@@ -263,8 +281,8 @@ module tb_intc;
 
     if (exp_rd_valid) begin
       if (rb_rdata !== exp_rd_data || rb_err !== exp_rd_err) begin
-        $fatal(1, "cycle %0d: register read %h err %b, expected %h err %b", cycle, rb_rdata, rb_err,
-               exp_rd_data, exp_rd_err);
+        $fatal(1, "cycle %0d: register read %h err %b, expected %h err %b", cycle, rb_rdata,
+               rb_err, exp_rd_data, exp_rd_err);
       end
       n_reg_checks++;
     end
@@ -290,16 +308,17 @@ module tb_intc;
     if (op.valid) begin
       rb_valid = 1'b1;
       rb_write = op.write;
-      rb_addr  = op.addr;
+      rb_addr = op.addr;
       rb_wdata = op.data;
-      rb_strb  = op.strb;
+      rb_strb = op.strb;
       rd_data = model_read(op.addr, rd_err, op.write);
       exp_rd_valid = 1'b1;
       exp_rd_data = rd_data;
       exp_rd_err = rd_err;
       mask = {{8{op.strb[3]}}, {8{op.strb[2]}}, {8{op.strb[1]}}, {8{op.strb[0]}}};
       if (op.write && (op.addr[15:2] == 14'(`DKD_SR_INTC_PEND_LO >> 2))) w1c[31:0] = op.data & mask;
-      if (op.write && (op.addr[15:2] == 14'(`DKD_SR_INTC_PEND_HI >> 2))) w1c[63:32] = op.data & mask;
+      if (op.write && (op.addr[15:2] == 14'(`DKD_SR_INTC_PEND_HI >> 2)))
+        w1c[63:32] = op.data & mask;
     end
     for (int n = 0; n < num_src; n++) begin
       if (w1c[n] && m_cfg[n].edge_mode) clear_now[n] = 1'b1;
@@ -367,9 +386,21 @@ module tb_intc;
   task automatic random_phase(int cycles, int toggle_permille, int prio_max, int thresh_max);
     logic [63:0] src = irq_src;
     for (int n = 0; n < num_src; n++) begin
-      step(src, 1'b0, write_op(`DKD_SR_INTC_CFG0 + 16'(4 * n),
-                               cfg_word(4'($urandom_range(prio_max)), 1'($urandom_range(1)),
-                                        $urandom_range(9) != 0, $urandom_range(3))));
+      step(src, 1'b0, write_op(
+           `DKD_SR_INTC_CFG0 + 16'(4 * n),
+           cfg_word(
+               4'($urandom_range(
+                   prio_max
+               )),
+               1'($urandom_range(
+                   1
+               )),
+               $urandom_range(
+                   9
+               ) != 0,
+               $urandom_range(
+                   3))
+           ));
     end
     for (int c = 0; c < num_ctx; c++) begin
       step(src, 1'b0, write_op(`DKD_SR_INTC_THRESH0 + 16'(4 * c), 32'($urandom_range(thresh_max))));
@@ -378,14 +409,9 @@ module tb_intc;
       for (int n = 0; n < num_src; n++) begin
         if ($urandom_range(999) < toggle_permille) src[n] = ~src[n];
       end
-      if ($urandom_range(99) < 5) begin
-        for (int c = 0; c < num_ctx; c++) begin
-          ctx_level[c*4+:4] = ($urandom_range(3) == 0) ? 4'($urandom_range(8)) : 4'd0;
-          ctx_irq_en[c] = ($urandom_range(9) != 0);
-          loc_pending[c] = ($urandom_range(9) == 0);
-        end
-      end
+      shuffle_context = ($urandom_range(99) < 5);
       step(src, 1'b1, NoOp);
+      shuffle_context = 1'b0;
     end
   endtask
 
@@ -396,16 +422,25 @@ module tb_intc;
     logic [63:0] src = '0;
     int start;
     int latency = -1;
-    ctx_level = '0;
-    ctx_irq_en = '1;
-    loc_pending = '0;
+    clear_context = 1'b1;
     for (int n = 0; n < num_src; n++) begin
       if (n == src_index)
-        step(src, 1'b0, write_op(`DKD_SR_INTC_CFG0 + 16'(4 * n), cfg_word(4'd9, edge_mode, 1'b1, ctx)));
+        step(src, 1'b0, write_op(
+             `DKD_SR_INTC_CFG0 + 16'(4 * n), cfg_word(4'd9, edge_mode, 1'b1, ctx)));
       else
-        step(src, 1'b0, write_op(`DKD_SR_INTC_CFG0 + 16'(4 * n),
-                                 cfg_word(4'($urandom_range(15)), 1'($urandom_range(1)), busy_others,
-                                          (ctx + 1 + $urandom_range(2)) % NumCtx)));
+        step(src, 1'b0, write_op(
+             `DKD_SR_INTC_CFG0 + 16'(4 * n),
+             cfg_word(
+                 4'($urandom_range(
+                     15
+                 )),
+                 1'($urandom_range(
+                     1
+                 )),
+                 busy_others,
+                 (ctx + 1 + $urandom_range(
+                     2)) % NumCtx)
+             ));
     end
     for (int c = 0; c < num_ctx; c++) begin
       step(src, 1'b0, write_op(`DKD_SR_INTC_THRESH0 + 16'(4 * c), 32'd0));
@@ -433,9 +468,9 @@ module tb_intc;
   task automatic ack_probe();
     logic [63:0] src = '0;
     int shown = 0;
-    ctx_level = '0;
-    ctx_irq_en = '1;
-    for (int n = 0; n < num_src; n++) step(src, 1'b0, write_op(`DKD_SR_INTC_CFG0 + 16'(4 * n), 32'd0));
+    clear_context = 1'b1;
+    for (int n = 0; n < num_src; n++)
+      step(src, 1'b0, write_op(`DKD_SR_INTC_CFG0 + 16'(4 * n), 32'd0));
     step(src, 1'b0, write_op(`DKD_SR_INTC_CFG0 + 16'(4 * 5), cfg_word(4'd3, 1'b1, 1'b1, 2)));
     step(src, 1'b0, write_op(`DKD_SR_INTC_CFG0 + 16'(4 * 9), cfg_word(4'd3, 1'b0, 1'b1, 2)));
     src[5] = 1'b1;
@@ -456,7 +491,8 @@ module tb_intc;
     step(src, 1'b1, NoOp);
     ack_percent = 40;
     for (int i = 0; i < 6; i++) step(src, 1'b0, NoOp);
-    if (!seen_req[2] || irq_code[2*7+:7] != 7'd25) $fatal(1, "level source 9 lost after acknowledge");
+    if (!seen_req[2] || irq_code[2*7+:7] != 7'd25)
+      $fatal(1, "level source 9 lost after acknowledge");
     src = '0;
     for (int i = 0; i < 6; i++) step(src, 1'b0, NoOp);
   endtask
@@ -469,8 +505,8 @@ module tb_intc;
     ack_probe();
 
     for (int phase = 0; phase < 24; phase++) begin
-      random_phase(3000, (phase % 3 == 0) ? 5 : (phase % 3 == 1) ? 30 : 150, (phase % 4 == 0) ? 3 : 15,
-                   (phase % 2 != 0) ? 3 : 0);
+      random_phase(3000, (phase % 3 == 0) ? 5 : (phase % 3 == 1) ? 30 : 150,
+                   (phase % 4 == 0) ? 3 : 15, (phase % 2 != 0) ? 3 : 0);
       if (phase % 8 == 7) begin
         do_reset();
         for (int i = 0; i < 4; i++) step('0, 1'b0, NoOp);
