@@ -1,10 +1,11 @@
-DKD_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+DKD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 DKD_BLOCK ?= dkd_top
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(DKD_BLOCK)
-export DESIGN_NICKNAME = dkd_$(DKD_BLOCK)
+export DESIGN_NICKNAME = $(DKD_BLOCK)
 
+# sources from the flattened list that syn.mk writes
 export VERILOG_FILES = $(shell sed -n 's|^\(rtl/.*\.v\)$$|$(DKD_ROOT)/\1|p' $(DKD_ROOT)/build/syn/files.lst)
 export VERILOG_INCLUDE_DIRS = $(DKD_ROOT)/rtl/include
 export VERILOG_DEFINES = -D DKD_RAM_MACRO
@@ -12,18 +13,22 @@ export SDC_FILE = $(DKD_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = 0
 
+# macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+export TNS_END_PERCENT = 100
