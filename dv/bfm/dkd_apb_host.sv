@@ -48,7 +48,7 @@ module dkd_apb_host #(
     if (clk !== 1'b1) tick();
   endtask
 
-  // one transfer; ok is 0 when reset or the time-out cut it short
+  // one transfer, with ok cleared when reset or the time-out cuts it short
   task automatic transfer(bit write, bit [ADDR_W-1:0] addr, bit [31:0] wdata, bit [3:0] strb,
                           output bit [31:0] rdata, output bit slverr, output bit ok);
     int waited = 0;

@@ -98,7 +98,7 @@ module dkd_axi_dma #(
     return cycles;
   endfunction
 
-  // the next rising edge at a later time; a waiter can be woken twice in one time step otherwise
+  // the next rising edge at a later time, because a waiter can otherwise be woken twice in one time step
   task automatic tick();
     realtime start = $realtime;
     do @(posedge clk); while ($realtime == start);
@@ -162,7 +162,7 @@ module dkd_axi_dma #(
     end
   endtask
 
-  // one write burst; ok is 0 when reset cut it short
+  // one write burst, with ok cleared when reset cuts it short
   task automatic write_burst(bit [ID_W-1:0] id, bit [31:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst,
                              data_t data[$], strb_t strb[$], output bit [1:0] resp, output bit ok,
                              input bit at_once = 0);
@@ -213,7 +213,7 @@ module dkd_axi_dma #(
     write_busy = 0;
   endtask
 
-  // one read burst; data and resp get one entry per beat
+  // one read burst, with one data and resp entry per beat
   task automatic read_burst(bit [ID_W-1:0] id, bit [31:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst,
                             output data_t data[$], output bit [1:0] resp[$], output bit ok,
                             input bit at_once = 0);

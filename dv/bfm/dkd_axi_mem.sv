@@ -28,6 +28,7 @@ module dkd_axi_mem #(
     input  logic [         1:0] arburst,
     input  logic                arvalid,
     output logic                arready,
+    output logic                ar_stall_start,
     output logic [    ID_W-1:0] rid,
     output logic [  DATA_W-1:0] rdata,
     output logic [         1:0] rresp,
@@ -71,7 +72,16 @@ module dkd_axi_mem #(
   typedef struct packed {
     longint ready_at;
     bit [1:0] resp;
+    int effects;
   } bresp_t;
+
+  // a write reaches memory or a register when its response is given
+  typedef struct packed {
+    bit [31:0] addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit register;
+  } effect_t;
 
   // settings
   int unsigned rng = 32'h1234_5678;
@@ -81,6 +91,18 @@ module dkd_axi_mem #(
   int latency_max = 1;
   int b_delay = 0;
   bit b_hold = 0;
+  bit [31:0] b_hold_addr = 0;
+  int b_hold_cycles = 0;
+  int b_holds = 0;
+
+  // arready stall for one read id, from the first cycle of arvalid
+  int ar_stall_id = -1;
+  int ar_stall_cycles = 0;
+  logic ar_stalling = 0;
+  int ar_stall_left = 0;
+  int ar_stalls = 0;
+  logic arready_random;
+  logic ar_blocked;
 
   // contents and testbench devices
   bit [7:0] mem[bit [31:0]];
@@ -89,6 +111,12 @@ module dkd_axi_mem #(
   bit [1:0] err_resp[$];
   bit [31:0] fifo[$];
   bit [31:0] record_log[$];
+
+  // one-word dma writes that a program asks for, carried out by the testbench
+  bit [31:0] dma_addr;
+  bit [31:0] dma_data;
+  bit [67:0] dma_requests[$];
+  bit [31:0] dma_done;
 
   // traffic seen, for the scoreboards
   beat_t read_log[$];
@@ -107,6 +135,7 @@ module dkd_axi_mem #(
   wbeat_t w_queue[$];
   rbeat_t r_queue[NID][$];
   bresp_t b_queue[NID][$];
+  effect_t e_queue[NID][$];
   longint b_last[NID];
   int read_owner;
 
@@ -119,6 +148,16 @@ module dkd_axi_mem #(
     b_delay = bdelay;
   endfunction
 
+  function automatic void hold_response(bit [31:0] addr, int cycles);
+    b_hold_addr = {addr[31:2], 2'b00};
+    b_hold_cycles = cycles;
+  endfunction
+
+  function automatic void stall_reads(int id, int cycles);
+    ar_stall_id = id;
+    ar_stall_cycles = cycles;
+  endfunction
+
   function automatic void add_error(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
     err_lo.push_back(lo);
     err_hi.push_back(hi);
@@ -129,6 +168,10 @@ module dkd_axi_mem #(
     mem.delete();
     fifo.delete();
     record_log.delete();
+    dma_requests.delete();
+    dma_addr = 0;
+    dma_data = 0;
+    dma_done = 0;
     read_log.delete();
     write_log.delete();
   endfunction
@@ -154,7 +197,8 @@ module dkd_axi_mem #(
   function automatic bit is_register(bit [31:0] addr);
     bit [31:0] word = {addr[31:2], 2'b00};
     return word == DEV_TEST_END || word == DEV_IRQ_LO || word == DEV_IRQ_HI || word == DEV_FIFO ||
-        word == DEV_RECORD || word == DEV_FIFO_COUNT;
+        word == DEV_RECORD || word == DEV_FIFO_COUNT || word == DEV_DMA_ADDR || word == DEV_DMA_DATA ||
+        word == DEV_DMA_STRB || word == DEV_DMA_DONE;
   endfunction
 
   // reads of the fifo pop it, so registers are read once per beat at acceptance
@@ -166,8 +210,16 @@ module dkd_axi_mem #(
       DEV_FIFO: return (fifo.size() != 0) ? fifo.pop_front() : 32'h0;
       DEV_RECORD: return record_log.size();
       DEV_FIFO_COUNT: return fifo.size();
+      DEV_DMA_ADDR: return dma_addr;
+      DEV_DMA_DATA: return dma_data;
+      DEV_DMA_DONE: return dma_done;
       default: return 32'h0;
     endcase
+  endfunction
+
+  function automatic bit [31:0] strobe_word(bit [31:0] old, bit [31:0] data, bit [3:0] strb);
+    for (int b = 0; b < 4; b++) if (strb[b]) old[8*b+:8] = data[8*b+:8];
+    return old;
   endfunction
 
   function automatic void register_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb);
@@ -186,6 +238,9 @@ module dkd_axi_mem #(
       end
       DEV_FIFO: fifo.push_back(data);
       DEV_RECORD: record_log.push_back(data);
+      DEV_DMA_ADDR: dma_addr = strobe_word(dma_addr, data, strb);
+      DEV_DMA_DATA: dma_data = strobe_word(dma_data, data, strb);
+      DEV_DMA_STRB: dma_requests.push_back({dma_data, data[3:0], dma_addr});
       default: ;
     endcase
   endfunction
@@ -238,9 +293,13 @@ module dkd_axi_mem #(
     bit [3:0] word_strb;
     int word_lane;
     bresp_t response;
+    effect_t effect;
+    int effects = 0;
+    longint hold = 0;
     for (int n = 0; n <= int'(request.len); n++) begin
       addr = beat_addr(request.addr, request.len, request.size, request.burst, n);
       if (error_of(addr) != RESP_OKAY) resp = error_of(addr);
+      if (b_hold_cycles != 0 && {addr[31:2], 2'b00} == b_hold_addr) hold = b_hold_cycles;
     end
     for (int n = 0; n <= int'(request.len); n++) begin
       wbeat = w_queue.pop_front();
@@ -263,18 +322,48 @@ module dkd_axi_mem #(
           word_strb[b] = lanes[word_lane+b];
           word_data[8*b+:8] = wbeat.data[8*(word_lane+b)+:8];
         end
-        register_write(addr, word_data, word_strb);
+        effect.addr = addr;
+        effect.data = word_data;
+        effect.strb = word_strb;
+        effect.register = 1;
+        e_queue[request.id].push_back(effect);
+        effects++;
       end else begin
-        for (int b = 0; b < BUS_BYTES; b++)
-          if (lanes[b]) mem[{addr[31:$clog2(BUS_BYTES)], $clog2(BUS_BYTES)'(b)}] = wbeat.data[8*b+:8];
+        for (int w = 0; w < BUS_BYTES / 4; w++) begin
+          word_lane = 4 * w;
+          for (int b = 0; b < 4; b++) begin
+            word_strb[b] = lanes[word_lane+b];
+            word_data[8*b+:8] = wbeat.data[8*(word_lane+b)+:8];
+          end
+          if (word_strb == 0) continue;
+          effect.addr = {addr[31:$clog2(BUS_BYTES)], $clog2(BUS_BYTES)'(word_lane)};
+          effect.data = word_data;
+          effect.strb = word_strb;
+          effect.register = 0;
+          e_queue[request.id].push_back(effect);
+          effects++;
+        end
       end
     end
     response.resp = resp;
-    response.ready_at = now + latency() + b_delay;
+    response.effects = effects;
+    response.ready_at = now + latency() + b_delay + hold;
+    if (hold != 0) b_holds++;
     if (response.ready_at < b_last[request.id]) response.ready_at = b_last[request.id];
     b_last[request.id] = response.ready_at;
     b_queue[request.id].push_back(response);
     writes_done++;
+  endfunction
+
+  function automatic void give_response(int id);
+    bresp_t response = b_queue[id].pop_front();
+    effect_t effect;
+    for (int i = 0; i < response.effects; i++) begin
+      effect = e_queue[id].pop_front();
+      if (effect.register) register_write(effect.addr, effect.data, effect.strb);
+      else
+        for (int b = 0; b < 4; b++) if (effect.strb[b]) mem[{effect.addr[31:2], 2'(b)}] = effect.data[8*b+:8];
+    end
   endfunction
 
   function automatic int pick_id_r();
@@ -299,15 +388,20 @@ module dkd_axi_mem #(
     for (int i = 0; i < NID; i++) begin
       r_queue[i].delete();
       b_queue[i].delete();
+      e_queue[i].delete();
       b_last[i] = 0;
     end
     read_owner = -1;
   endfunction
 
+  assign ar_stall_start = ar_stall_id >= 0 && arvalid && int'(arid) == ar_stall_id && !ar_stalling;
+  assign ar_blocked = ar_stall_id >= 0 && arvalid && int'(arid) == ar_stall_id && (!ar_stalling || ar_stall_left > 0);
+  assign arready = arready_random && !ar_blocked;
+
   initial begin
     awready = 0;
     wready = 0;
-    arready = 0;
+    arready_random = 0;
     bvalid = 0;
     rvalid = 0;
     bid = 0;
@@ -324,6 +418,9 @@ module dkd_axi_mem #(
     reads_accepted = 0;
     writes_done = 0;
     flush();
+    dma_addr = 0;
+    dma_data = 0;
+    dma_done = 0;
     add_error(DEV_SLVERR_LO, DEV_SLVERR_HI, RESP_SLVERR);
     add_error(DEV_DECERR_LO, DEV_DECERR_HI, RESP_DECERR);
   end
@@ -340,7 +437,9 @@ module dkd_axi_mem #(
       flush();
       awready <= 1'b0;
       wready <= 1'b0;
-      arready <= 1'b0;
+      arready_random <= 1'b0;
+      ar_stalling <= 1'b0;
+      ar_stall_left <= 0;
       bvalid <= 1'b0;
       rvalid <= 1'b0;
       rlast <= 1'b0;
@@ -360,7 +459,13 @@ module dkd_axi_mem #(
         wbeat.last = wlast;
         w_queue.push_back(wbeat);
       end
+      if (ar_stall_start) begin
+        ar_stalls++;
+        ar_stalling <= 1'b1;
+        ar_stall_left <= ar_stall_cycles - 1;
+      end else if (ar_stall_left > 0) ar_stall_left <= ar_stall_left - 1;
       if (arvalid && arready) begin
+        ar_stalling <= 1'b0;
         request.id = arid;
         request.addr = araddr;
         request.len = arlen;
@@ -371,7 +476,7 @@ module dkd_axi_mem #(
       while (aw_queue.size() != 0 && w_queue.size() > int'(aw_queue[0].len)) complete_write(aw_queue.pop_front());
 
       // responses taken at this edge
-      if (bvalid && bready) void'(b_queue[bid].pop_front());
+      if (bvalid && bready) give_response(int'(bid));
       if (rvalid && rready) begin
         rbeat = r_queue[rid].pop_front();
         if (rbeat.last) read_owner = -1;
@@ -405,7 +510,7 @@ module dkd_axi_mem #(
 
       awready <= chance(ready_pct);
       wready <= chance(ready_pct);
-      arready <= chance(ready_pct);
+      arready_random <= chance(ready_pct);
     end
     end_valid <= end_pulse;
     if (end_pulse) end_code <= end_value;

@@ -466,6 +466,21 @@ module dkd_bfm_selftest;
     single_write(32'h4000_2000, 32'h1, resp);
     expect_true($sformatf("write response held %0d cycles", cycle - start), cycle - start >= 30);
 
+    // a write reaches memory with its response
+    u_mem.configure(9, 100, 100, 1, 1, 0);
+    u_mem.hold_response(32'h4000_2010, 40);
+    fork
+      single_write(32'h4000_2010, 32'h5A5A_0001, resp);
+      begin
+        repeat (20) tick();
+        expect_true("held write not yet in memory", u_mem.mem_byte(32'h4000_2010) == 8'h00);
+      end
+    join
+    tick();
+    expect_true("held write in memory after its response", u_mem.mem_byte(32'h4000_2010) == 8'h01);
+    expect_true("one response held", u_mem.b_holds == 1);
+    u_mem.hold_response(32'h0, 0);
+
     // several reads in flight: out of order across ids, in order within one
     for (int i = 0; i < 48; i++) single_write(32'h4000_0000 + 32'h100 * i, i, resp);
     u_mem.configure(11, 100, 100, 1, 40, 0);

@@ -313,7 +313,7 @@ package dkd_model_pkg;
 
     // interrupt source history for the entry legality check
     bit [63:0] irq_prev;
-    bit [63:0] irq_edge_pending;
+    int irq_edges[64];
     longint irq_last_high[64];
     longint now;
 
@@ -321,6 +321,7 @@ package dkd_model_pkg;
     err_window_t err_windows[$];
     dev_read_t dev_reads[$];
     dev_store_t dev_stores[NCTX][$];
+    longint dev_store_count[NCTX];
     div_result_t div_queue[NCTX][$];
 
     // without a bus model the device region is plain memory held here
@@ -373,6 +374,7 @@ package dkd_model_pkg;
         resv_addr[c] = 0;
         thresh[c] = 0;
         dev_stores[c].delete();
+        dev_store_count[c] = 0;
         div_queue[c].delete();
         retired[c] = 0;
         traps[c] = 0;
@@ -384,7 +386,7 @@ package dkd_model_pkg;
       buserr_addr = 0;
       cnt_enable = 1;
       irq_prev = 0;
-      irq_edge_pending = 0;
+      foreach (irq_edges[n]) irq_edges[n] = 0;
       foreach (irq_last_high[n]) irq_last_high[n] = -1000;
       dev_reads.delete();
       free_values = 0;
@@ -469,7 +471,7 @@ package dkd_model_pkg;
       end else if (w == 16'h1100 || w == 16'h1104) begin
         v = strobe_merge(32'h0, data, strb);
         for (int n = 0; n < 32; n++)
-          if (v[n]) irq_edge_pending[(w == 16'h1104 ? 32 : 0)+n] = 0;
+          if (v[n]) irq_edges[(w == 16'h1104 ? 32 : 0)+n] = 0;
       end else if (w >= 16'h1110 && w <= 16'h111C) begin
         if (strb[0]) thresh[w[3:2]] = data[3:0];
       end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h00) begin
@@ -507,7 +509,7 @@ package dkd_model_pkg;
     function void sample_irq(bit [63:0] src, longint cycle);
       now = cycle;
       for (int n = 0; n < 64; n++) begin
-        if (src[n] && !irq_prev[n]) irq_edge_pending[n] = 1;
+        if (src[n] && !irq_prev[n]) irq_edges[n]++;
         if (src[n]) irq_last_high[n] = cycle;
       end
       irq_prev = src;
@@ -588,7 +590,7 @@ package dkd_model_pkg;
       endcase
     endfunction
 
-    // legality of one operation at position k; writes tells whether it writes rd
+    // legality of one operation at position k, and whether it writes rd
     function bit op_legal(int c, bit [31:0] op, int k, output bit writes);
       bit [6:0] opcode = op[6:0];
       bit [2:0] f3 = op[14:12];
@@ -777,7 +779,7 @@ package dkd_model_pkg;
       return 0;
     endfunction
 
-    // one packet of context c; obs supplies the values marked free
+    // one packet of context c, with the values marked free taken from obs
     function retire_t step(int c, retire_t obs, output string err);
       retire_t r;
       bit [31:0] p;
@@ -1171,6 +1173,7 @@ package dkd_model_pkg;
           d.size = size;
           d.data = data;
           dev_stores[c].push_back(d);
+          dev_store_count[c]++;
           if (standalone && dev_resp(addr) == 0)
             for (int b = 0; b < 4; b++) if (strb[b]) device_bytes[{addr[31:2], 2'b00}+b] = lanes[8*b+:8];
           if (dev_resp(addr) != 0) begin
@@ -1182,7 +1185,7 @@ package dkd_model_pkg;
       endcase
     endfunction
 
-    // interrupt entry reported by the design; timing is its choice, legality is checked
+    // interrupt entry reported by the design, whose timing is its own choice
     function string take_irq(int c, retire_t o);
       string err = "";
       int code;
@@ -1211,9 +1214,10 @@ package dkd_model_pkg;
         if (intc_cfg[n][3:0] <= thresh[c]) err = {err, $sformatf(" source %0d priority not above threshold;", n)};
         if (level_known[c] && intc_cfg[n][3:0] <= level[c][3:0])
           err = {err, $sformatf(" source %0d priority %0d not above level %0d;", n, intc_cfg[n][3:0], level[c][3:0])};
+        // every entry of an edge source needs a rising edge of its own since the last clear
         if (intc_cfg[n][4]) begin
-          if (!irq_edge_pending[n]) err = {err, $sformatf(" edge source %0d not pending;", n)};
-          irq_edge_pending[n] = 0;
+          if (irq_edges[n] == 0) err = {err, $sformatf(" edge source %0d not pending;", n)};
+          else irq_edges[n]--;
         end else if (now - irq_last_high[n] > longint'(IRQ_LEVEL_WINDOW)) begin
           err = {err, $sformatf(" level source %0d low since cycle %0d;", n, irq_last_high[n])};
         end

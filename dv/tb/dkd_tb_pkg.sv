@@ -25,6 +25,23 @@ package dkd_tb_pkg;
   longint handler_retire_cycle = -1;
   longint irq_entry_cycle = -1;
 
+  // first packet after each interrupt entry of one context
+  int entry_ctx = -1;
+  bit entry_open = 0;
+  longint entry_first_cycles[$];
+
+  // every retire event, for the measurements that need all contexts
+  typedef struct {
+    int ctx;
+    bit [31:0] pc;
+    bit [31:0] next_pc;
+    longint cycle;
+    bit redirect;
+  } retire_rec_t;
+
+  bit retire_rec_on = 0;
+  retire_rec_t retire_recs[$];
+
   function automatic void fail(string message);
     errors++;
     $display("ERROR %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
@@ -59,6 +76,8 @@ package dkd_tb_pkg;
     string diff;
     int stores_before;
     if (!checking) return;
+    if (retire_rec_on)
+      retire_recs.push_back('{c, seen.pc, seen.next_pc, cycle, seen.irq || seen.trap});
     if (seen.irq) begin
       if (seen.pc != iss.pc[c]) void'(iss.skip_empty(c, seen.pc));
       diff = iss.take_irq(c, seen);
@@ -66,6 +85,7 @@ package dkd_tb_pkg;
         fail($sformatf("ctx %0d interrupt entry at %08x cause %08x vector %08x:%s", c, seen.pc, seen.cause,
                        seen.next_pc, diff));
       if (c == handler_ctx && handler_armed && irq_entry_cycle < 0) irq_entry_cycle = cycle;
+      if (c == entry_ctx) entry_open = 1;
       return;
     end
 
@@ -86,6 +106,10 @@ package dkd_tb_pkg;
     end
     if (c == handler_ctx && handler_armed && seen.pc == handler_pc && handler_retire_cycle < 0)
       handler_retire_cycle = cycle;
+    if (c == entry_ctx && entry_open) begin
+      entry_first_cycles.push_back(cycle);
+      entry_open = 0;
+    end
   endfunction
 
   function automatic void on_divide(int c, bit [4:0] rd, bit [31:0] data);

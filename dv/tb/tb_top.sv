@@ -26,6 +26,9 @@ module tb_top;
   logic [ 31:0] boot_addr = 32'h0;
   logic         boot_run = 1'b0;
   logic [ 63:0] irq_src;
+  logic [ 63:0] irq_driven;
+  logic         ar_stall_start;
+  int           ar_stall_source = -1;
 
   logic [  2:0] m_axi_awid;
   logic [ 31:0] m_axi_awaddr;
@@ -222,6 +225,7 @@ module tb_top;
       .arburst(m_axi_arburst),
       .arvalid(m_axi_arvalid),
       .arready(m_axi_arready),
+      .ar_stall_start(ar_stall_start),
       .rid(m_axi_rid),
       .rdata(m_axi_rdata),
       .rresp(m_axi_rresp),
@@ -293,8 +297,11 @@ module tb_top;
       .rst_n(rst_n),
       .dev_write(dev_irq_write),
       .dev_data(dev_irq_data),
-      .irq_src(irq_src)
+      .irq_src(irq_driven)
   );
+
+  // an edge in the first cycle of a stalled read, so that the entry meets the read before it is accepted
+  assign irq_src = irq_driven | ((ar_stall_start && ar_stall_source >= 0) ? (64'd1 << ar_stall_source) : 64'd0);
 
   dkd_iss iss;
   string image_path = "";
@@ -304,6 +311,7 @@ module tb_top;
   bit backpressure = 0;
   bit end_seen = 0;
   bit [31:0] end_value = 0;
+  string phase = "starting";
   bit traffic_on = 0;
   bit traffic_wrap = 1;
   bit [31:0] write_lo = 32'h0003_0000;
@@ -343,6 +351,20 @@ module tb_top;
     if (end_valid && !end_seen) begin
       end_seen <= 1'b1;
       end_value <= end_code;
+    end
+  end
+
+  // a primary device read goes out only after every device write of the context has its response
+  longint write_responses = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) write_responses <= 0;
+    else begin
+      if (m_axi_bvalid && m_axi_bready) write_responses <= write_responses + 1;
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 3'd6 && dkd_tb_pkg::checking &&
+          write_responses < iss.dev_store_count[iss.primary])
+        dkd_tb_pkg::fail($sformatf("primary device read of %08x sent with %0d device writes answered of %0d committed",
+                                   m_axi_araddr, write_responses, iss.dev_store_count[iss.primary]));
     end
   end
 
@@ -461,7 +483,7 @@ module tb_top;
     dma_write_words(words);
   endtask
 
-  // reset with boot_run low; context 0 waits halted for the image
+  // reset with boot_run low, so that context 0 waits halted for the image
   task automatic reset_halted(int cycles);
     tick();
     rst_n <= 1'b0;
@@ -492,8 +514,52 @@ module tb_top;
   endtask
 
   task automatic wait_end();
+    phase = "running";
     while (!end_seen) tick();
   endtask
+
+  // one-packet loops at the end of a program keep an i-tcm bank busy, and dma
+  // into that bank waits for a free cycle, so every context is halted first
+  task automatic halt_all();
+    bit [31:0] status;
+    bit running[NCTX];
+    phase = "halting";
+    for (int c = 0; c < NCTX; c++) begin
+      running[c] = (iss.state[c] == ST_RUN || iss.state[c] == ST_WFI);
+      if (running[c]) apb_write(SYS_DBG + 16'(256 * c), 32'h1);
+    end
+    for (int c = 0; c < NCTX; c++) begin
+      if (!running[c]) continue;
+      for (int i = 0; i < 200; i++) begin
+        apb_read(SYS_DBG + 16'(256 * c) + 16'h4, status);
+        if (status[0]) break;
+      end
+      if (!status[0]) dkd_tb_pkg::fail($sformatf("context %0d did not halt, DBG_STATUS %08x", c, status));
+    end
+  endtask
+
+  // one-word dma writes asked for by the program through the testbench registers
+  initial begin
+    bit [67:0] request;
+    bit [31:0] addr;
+    bit [63:0] data[$];
+    bit [7:0] strb[$];
+    bit [1:0] resp;
+    bit ok;
+    forever begin
+      tick();
+      if (!rst_n || u_mem.dma_requests.size() == 0) continue;
+      request = u_mem.dma_requests.pop_front();
+      addr = {request[31:2], 2'b00};
+      data = '{{request[67:36], request[67:36]}};
+      strb = '{addr[2] ? {request[35:32], 4'h0} : {4'h0, request[35:32]}};
+      u_dma.write_burst(4'h1, addr, 8'd0, 3'd2, BURST_INCR, data, strb, resp, ok);
+      if (!ok || resp != RESP_OKAY)
+        dkd_tb_pkg::fail($sformatf("requested dma write of %08x: ok %0d resp %0d", addr, ok, resp));
+      iss.dma_write(addr, request[67:36], request[35:32]);
+      u_mem.dma_done++;
+    end
+  end
 
   task automatic match_device_writes();
     beat_t beat;
@@ -570,6 +636,7 @@ module tb_top;
   endtask
 
   task automatic final_checks();
+    phase = "final checks";
     repeat (64) tick();
     if (end_value != 1) dkd_tb_pkg::fail($sformatf("program ended with code %08x", end_value));
     for (int c = 0; c < NCTX; c++)
@@ -581,6 +648,15 @@ module tb_top;
                                  iss.dev_reads[i].id));
     match_device_writes();
     compare_dtcm();
+    if (u_mem.b_hold_cycles != 0) begin
+      $display("write responses held %0d cycles for %08x: %0d", u_mem.b_hold_cycles, u_mem.b_hold_addr, u_mem.b_holds);
+      if (u_mem.b_holds == 0) dkd_tb_pkg::fail($sformatf("no device write to the held address %08x", u_mem.b_hold_addr));
+    end
+    if (u_mem.ar_stall_id >= 0) begin
+      $display("reads of id %0d stalled %0d cycles with an edge on source %0d: %0d", u_mem.ar_stall_id,
+               u_mem.ar_stall_cycles, ar_stall_source, u_mem.ar_stalls);
+      if (u_mem.ar_stalls == 0) dkd_tb_pkg::fail($sformatf("no read of id %0d to stall", u_mem.ar_stall_id));
+    end
     if (u_dma.errors + u_apb.errors + u_irq.errors != 0)
       dkd_tb_pkg::fail($sformatf("bus models reported %0d errors", u_dma.errors + u_apb.errors + u_irq.errors));
   endtask
@@ -685,6 +761,7 @@ module tb_top;
   endtask
 
   task automatic stop_traffic();
+    phase = "draining dma traffic";
     traffic_on = 0;
     while (u_dma.write_busy || u_dma.read_busy) tick();
   endtask
@@ -698,15 +775,23 @@ module tb_top;
     reset_register_checks();
     load_image(image_path);
     dkd_tb_pkg::checking = 1;
+    dkd_tb_pkg::retire_rec_on = progress_on;
     if (traffic_on) start_traffic();
     start_context(0, boot_addr);
     start_secondaries();
+    if (latency_ctx >= 0)
+      fork
+        drive_latency_pulses();
+      join_none
     wait_end();
+    halt_all();
     stop_traffic();
     final_checks();
+    if (latency_ctx >= 0) report_latency();
+    if (progress_on) report_progress();
   endtask
 
-  // the same program alone and then under dma traffic and backpressure
+  // the primary alone, then with the secondaries under dma traffic and backpressure
   task automatic test_isolation();
     longint alone_cycles[$];
     bit [31:0] alone_pcs[$];
@@ -721,8 +806,8 @@ module tb_top;
     start_context(0, boot_addr);
     dkd_tb_pkg::record_base = dkd_tb_pkg::cycle;
     dkd_tb_pkg::record_on = 1;
-    start_secondaries();
     wait_end();
+    halt_all();
     final_checks();
     alone_cycles = dkd_tb_pkg::record_cycles;
     alone_pcs = dkd_tb_pkg::record_pcs;
@@ -745,6 +830,7 @@ module tb_top;
     dkd_tb_pkg::record_on = 1;
     start_secondaries();
     wait_end();
+    halt_all();
     stop_traffic();
     final_checks();
 
@@ -759,8 +845,9 @@ module tb_top;
       end
     end
     if (alone_cycles.size() != dkd_tb_pkg::record_cycles.size()) differ++;
-    $display("timing isolation: %0d primary packets compared, %0d retire cycles differ, %0d dma bursts (requirement: 0 differ)",
-             compared, differ, traffic_bursts);
+    $display("timing isolation: %0d primary packets compared between a run alone and a run with %0d secondaries, %0d retire cycles differ, %0d dma bursts, %0d device reads, %0d device writes (requirement: 0 differ)",
+             compared, start_ctx.sum() with (int'(item)), differ, traffic_bursts, u_mem.reads_accepted, u_mem.writes_done);
+    if (start_ctx.sum() with (int'(item)) == 0) dkd_tb_pkg::fail("timing isolation: no secondary started");
     if (compared == 0) dkd_tb_pkg::fail("timing isolation: no primary packet retired");
     if (differ != 0) dkd_tb_pkg::fail({"timing isolation: ", first});
   endtask
@@ -774,9 +861,11 @@ module tb_top;
   longint sample_cycle = -1;
   bit latency_source_prev = 0;
 
+  int latency_source = LATENCY_SOURCE;
+
   always @(posedge clk) begin
-    if (irq_src[LATENCY_SOURCE] && !latency_source_prev) sample_cycle = dkd_tb_pkg::cycle;
-    latency_source_prev = irq_src[LATENCY_SOURCE];
+    if (irq_src[latency_source] && !latency_source_prev) sample_cycle = dkd_tb_pkg::cycle;
+    latency_source_prev = irq_src[latency_source];
   end
 
   function automatic void put_packet(ref bit [31:0] words[bit [31:0]], input bit [31:0] addr, input bit [31:0] op0,
@@ -850,6 +939,7 @@ module tb_top;
       taken++;
     end
     wait_end();
+    halt_all();
     stop_traffic();
     final_checks();
     $display("interrupt latency, primary: %0d to %0d cycles over %0d interrupts (requirement: at most %0d)", best,
@@ -959,6 +1049,7 @@ module tb_top;
     dkd_tb_pkg::checking = 1;
     start_context(0, boot_addr);
     wait_end();
+    halt_all();
     final_checks();
   endtask
 
@@ -1111,9 +1202,228 @@ module tb_top;
     if (u_dma.errors != 0) dkd_tb_pkg::fail($sformatf("dma model reported %0d errors", u_dma.errors));
   endtask
 
+
+  // interrupt latency on one context of a program, pulses sent while it sleeps in wfi
+  int latency_ctx = -1;
+  int latency_limit = 20;
+  int latency_count = 24;
+  longint latency_worst = -1;
+  longint latency_worst_at = -1;
+  longint latency_best = 1000;
+  int latency_taken = 0;
+  int latency_awake = 0;
+  bit latency_sleeping = 1;
+
+  task automatic drive_latency_pulses();
+    longint latency;
+    int first;
+    int waited;
+    bit asleep;
+    for (int i = 0; i < latency_count && !end_seen; i++) begin
+      waited = 0;
+      while (latency_sleeping && iss.state[latency_ctx] != ST_WFI && waited < 5000 && !end_seen) begin
+        tick();
+        waited++;
+      end
+      repeat (20 + random_below(60)) tick();
+      if (end_seen) break;
+      asleep = (iss.state[latency_ctx] == ST_WFI);
+      first = dkd_tb_pkg::entry_first_cycles.size();
+      sample_cycle = -1;
+      u_irq.set_level(latency_source, 1'b1);
+      repeat (3) tick();
+      u_irq.set_level(latency_source, 1'b0);
+      waited = 0;
+      while (dkd_tb_pkg::entry_first_cycles.size() == first && waited < 400) begin
+        tick();
+        waited++;
+      end
+      if (dkd_tb_pkg::entry_first_cycles.size() == first || sample_cycle < 0) begin
+        dkd_tb_pkg::fail($sformatf("interrupt %0d on source %0d: no handler packet on context %0d", i,
+                                   latency_source, latency_ctx));
+        continue;
+      end
+      if (latency_sleeping && !asleep) begin
+        latency_awake++;
+        continue;
+      end
+      latency = dkd_tb_pkg::entry_first_cycles[first] - ISSUE_TO_RETIRE - sample_cycle;
+      if (latency > latency_worst) begin
+        latency_worst = latency;
+        latency_worst_at = sample_cycle;
+      end
+      if (latency < latency_best) latency_best = latency;
+      latency_taken++;
+    end
+  endtask
+
+  task automatic report_latency();
+    string state = "running";
+    if (latency_sleeping) state = "asleep in wfi";
+    $display("interrupt latency, context %0d %s while the others run: %0d to %0d cycles over %0d interrupts, %0d more sent while it was awake, issue taken as retire minus %0d because the design has no documented issue probe (requirement: at most %0d)",
+             latency_ctx, state, latency_best, latency_worst, latency_taken, latency_awake, ISSUE_TO_RETIRE, latency_limit);
+    if (latency_taken < latency_count)
+      dkd_tb_pkg::fail($sformatf("only %0d of %0d interrupts measured on context %0d", latency_taken,
+                                 latency_count, latency_ctx));
+    if (latency_worst > latency_limit)
+      dkd_tb_pkg::fail($sformatf("interrupt latency %0d cycles on context %0d for the edge sampled at cycle %0d, requirement %0d",
+                                 latency_worst, latency_ctx, latency_worst_at, latency_limit));
+  endtask
+
+  // slot counters over apb, frozen while they are read
+  localparam int UTIL_TARGET = 70;
+  localparam int UTIL_SETTLE = 400;
+  localparam int UTIL_WINDOW = 4000;
+
+  task automatic measure_slots(int window, output longint issued[4], output longint cycles);
+    bit [31:0] data;
+    apb_write(16'h0100, 32'h3);
+    repeat (window) tick();
+    apb_write(16'h0100, 32'h0);
+    apb_read(16'h0108, data);
+    cycles = data;
+    for (int s = 0; s < 4; s++) begin
+      apb_read(16'h0110 + 16'(4 * s), data);
+      issued[s] = data;
+    end
+    apb_write(16'h0100, 32'h1);
+    if (cycles < window) dkd_tb_pkg::fail($sformatf("CNT_CYCLE %0d over a window of %0d cycles", cycles, window));
+  endtask
+
+  function automatic string slot_rates(longint issued[4], longint cycles);
+    string text = "";
+    for (int s = 0; s < 4; s++) begin
+      if (s != 0) text = {text, ", "};
+      text = {text, $sformatf("slot %0d %.2f", s, real'(issued[s]) / real'(cycles))};
+    end
+    return text;
+  endfunction
+
+  // each kernel alone gives its per-slot bound, then all of them together are measured
+  task automatic test_utilization();
+    longint issued[4];
+    longint cycles;
+    real bound[4];
+    real reachable = 0.0;
+    real used;
+
+    foreach (bound[s]) bound[s] = 0.0;
+    for (int c = 0; c < NCTX; c++) begin
+      if (c != 0 && !start_ctx[c]) continue;
+      u_mem.clear_memory();
+      iss.forget_dtcm();
+      reset_halted(8);
+      load_image(image_path);
+      dkd_tb_pkg::checking = 1;
+      start_context(c, c == 0 ? boot_addr : start_pc[c]);
+      repeat (UTIL_SETTLE) tick();
+      measure_slots(UTIL_WINDOW, issued, cycles);
+      $display("utilization bound, kernel of context %0d alone: %s operations per cycle over %0d cycles", c,
+               slot_rates(issued, cycles), cycles);
+      for (int s = 0; s < 4; s++) bound[s] += real'(issued[s]) / real'(cycles);
+      if (end_seen) dkd_tb_pkg::fail($sformatf("kernel of context %0d ended before its window did", c));
+      halt_all();
+      dkd_tb_pkg::checking = 0;
+    end
+    for (int s = 0; s < 4; s++) reachable += (bound[s] > 1.0) ? 1.0 : bound[s];
+    $display("utilization bound, all kernels: %.1f%% of slot-cycles at best (requirement: at least %0d%%)",
+             25.0 * reachable, UTIL_TARGET);
+
+    u_mem.clear_memory();
+    iss.forget_dtcm();
+    reset_halted(8);
+    load_image(image_path);
+    dkd_tb_pkg::checking = 1;
+    start_context(0, boot_addr);
+    start_secondaries();
+    repeat (UTIL_SETTLE) tick();
+    measure_slots(UTIL_WINDOW, issued, cycles);
+    if (end_seen) dkd_tb_pkg::fail("primary kernel ended before the utilization window did");
+    used = 25.0 * real'(issued[0] + issued[1] + issued[2] + issued[3]) / real'(cycles);
+    $display("utilization: %.1f%% of slot-cycles issued an operation, %s operations per cycle over %0d cycles (requirement: at least %0d%%)",
+             used, slot_rates(issued, cycles), cycles, UTIL_TARGET);
+    wait_end();
+    halt_all();
+    final_checks();
+    if (used < real'(UTIL_TARGET))
+      dkd_tb_pkg::fail($sformatf("utilization %.1f%%, requirement at least %0d%%", used, UTIL_TARGET));
+  endtask
+
+  // progress from the retire probe: a secondary packet of one operation is
+  // charged with every cycle between its context's previous issue and its own
+  // issue in which the primary left its slot kind free
+  localparam int PROGRESS_LIMIT = 32;
+  bit progress_on = 0;
+
+  function automatic bit [3:0] packet_slots(bit [31:0] pc);
+    bit [3:0] used;
+    for (int k = 0; k < 4; k++) used[k] = (iss.itcm[14'(pc[15:2] + k)] != OP_NOP);
+    return used;
+  endfunction
+
+  task automatic report_progress();
+    bit [3:0] primary_use[longint];
+    dkd_tb_pkg::retire_rec_t last[NCTX];
+    bit have_last[NCTX];
+    longint worst[3];
+    int measured[3];
+    int skipped = 0;
+    longint first_cycle = -1;
+    longint wait_free;
+    bit [3:0] used;
+    int kind;
+    string kind_name[3] = '{"alu", "mac", "load/store"};
+
+    foreach (worst[k]) begin
+      worst[k] = 0;
+      measured[k] = 0;
+    end
+    foreach (dkd_tb_pkg::retire_recs[i])
+      if (dkd_tb_pkg::retire_recs[i].ctx == 0 && !dkd_tb_pkg::retire_recs[i].redirect)
+        primary_use[dkd_tb_pkg::retire_recs[i].cycle - ISSUE_TO_RETIRE] = packet_slots(dkd_tb_pkg::retire_recs[i].pc);
+    foreach (have_last[c]) have_last[c] = 0;
+
+    foreach (dkd_tb_pkg::retire_recs[i]) begin
+      automatic dkd_tb_pkg::retire_rec_t rec = dkd_tb_pkg::retire_recs[i];
+      if (rec.ctx == 0) continue;
+      if (!have_last[rec.ctx] || last[rec.ctx].redirect || rec.redirect ||
+          last[rec.ctx].next_pc != last[rec.ctx].pc + 16) begin
+        skipped++;
+        last[rec.ctx] = rec;
+        have_last[rec.ctx] = 1;
+        continue;
+      end
+      used = packet_slots(rec.pc);
+      kind = (used == 4'b0001 || used == 4'b0010) ? 0 : (used == 4'b0100) ? 1 : (used == 4'b1000) ? 2 : -1;
+      if (kind < 0) skipped++;
+      else begin
+        wait_free = 0;
+        for (longint t = last[rec.ctx].cycle - ISSUE_TO_RETIRE + 1; t < rec.cycle - ISSUE_TO_RETIRE; t++) begin
+          bit [3:0] taken = primary_use.exists(t) ? primary_use[t] : 4'b0000;
+          if ((kind == 0 && !(taken[0] && taken[1])) || (kind == 1 && !taken[2]) || (kind == 2 && !taken[3]))
+            wait_free++;
+        end
+        measured[kind]++;
+        if (wait_free > worst[kind]) worst[kind] = wait_free;
+      end
+      last[rec.ctx] = rec;
+    end
+
+    $display("progress: worst wait %0d free cycles on the alu slots over %0d packets, %0d on the mac slot over %0d, %0d on the load/store slot over %0d, %0d packets not measured (requirement: at most %0d)",
+             worst[0], measured[0], worst[1], measured[1], worst[2], measured[2], skipped, PROGRESS_LIMIT);
+    $display("progress: only issue of whole one-operation packets after an in-line packet is seen, as retire minus %0d, and each wait counts from the previous issue of its context, so fetch and scoreboard cycles are charged as waits and the figure is an upper bound", ISSUE_TO_RETIRE);
+    for (int k = 0; k < 3; k++) begin
+      if (measured[k] == 0) dkd_tb_pkg::fail($sformatf("progress: no %s packet measured", kind_name[k]));
+      if (worst[k] > PROGRESS_LIMIT)
+        dkd_tb_pkg::fail($sformatf("progress: a %s packet waited %0d free cycles, requirement %0d", kind_name[k],
+                                   worst[k], PROGRESS_LIMIT));
+    end
+  endtask
+
   initial begin
     string text;
     int value;
+    int number;
     iss = new();
     dkd_tb_pkg::iss = iss;
     foreach (start_ctx[c]) begin
@@ -1132,6 +1442,15 @@ module tb_top;
     if ($test$plusargs("backpressure")) backpressure = 1;
     if ($test$plusargs("dma_traffic")) traffic_on = 1;
     if ($test$plusargs("dma_no_wrap")) traffic_wrap = 0;
+    if ($test$plusargs("progress")) progress_on = 1;
+    if ($value$plusargs("latency_ctx=%d", value)) begin
+      latency_ctx = value;
+      dkd_tb_pkg::entry_ctx = value;
+    end
+    if ($value$plusargs("latency_source=%d", value)) latency_source = value;
+    if ($value$plusargs("latency_limit=%d", value)) latency_limit = value;
+    if ($value$plusargs("latency_count=%d", value)) latency_count = value;
+    if ($test$plusargs("latency_running")) latency_sleeping = 0;
     for (int c = 1; c < NCTX; c++)
       if ($value$plusargs($sformatf("start%0d=%%h", c), value)) begin
         start_ctx[c] = 1;
@@ -1141,22 +1460,30 @@ module tb_top;
     rng = dkd_tb_pkg::seed * 32'h2545_F491 + 3;
     u_mem.configure(dkd_tb_pkg::seed, 100, 100, 1, 3, 0);
     if (backpressure) u_mem.configure(dkd_tb_pkg::seed, 50, 60, 1, 32, 12);
+    if ($value$plusargs("b_hold_addr=%s", text) && $sscanf(text, "%h,%d", value, number) == 2)
+      u_mem.hold_response(value, number);
+    if ($value$plusargs("ar_stall=%s", text)) begin
+      int id;
+      if ($sscanf(text, "%d,%d,%d", id, number, value) == 3) begin
+        u_mem.stall_reads(id, number);
+        ar_stall_source = value;
+      end else dkd_tb_pkg::fail($sformatf("+ar_stall=%s, expected id,cycles,source", text));
+    end
     u_dma.configure(dkd_tb_pkg::seed + 1, 20, 80);
     iss.add_err_window(DEV_SLVERR_LO, DEV_SLVERR_HI, RESP_SLVERR);
     iss.add_err_window(DEV_DECERR_LO, DEV_DECERR_HI, RESP_DECERR);
     if (irq_path != "") u_irq.load(irq_path);
     if (retire_prefix != "") dkd_tb_pkg::open_logs(retire_prefix);
 
-    case (dkd_tb_pkg::test_name)
-      "irq_latency": test_irq_latency();
-      "isolation": test_isolation();
-      "reset_traffic": test_reset_traffic();
-      "dma": test_dma();
-      default: begin
-        if (image_path == "") dkd_tb_pkg::fail("no +image given");
-        run_program();
-      end
-    endcase
+    if (dkd_tb_pkg::test_name == "irq_latency") test_irq_latency();
+    else if (dkd_tb_pkg::test_name.substr(0, 8) == "isolation") test_isolation();
+    else if (dkd_tb_pkg::test_name == "reset_traffic") test_reset_traffic();
+    else if (dkd_tb_pkg::test_name == "dma") test_dma();
+    else if (dkd_tb_pkg::test_name.substr(0, 10) == "target_util") test_utilization();
+    else begin
+      if (image_path == "") dkd_tb_pkg::fail("no +image given");
+      run_program();
+    end
     report_pass();
   end
 
@@ -1164,8 +1491,8 @@ module tb_top;
   initial begin
     repeat (8) tick();
     while (dkd_tb_pkg::cycle < max_cycles) tick();
-    $display("ERROR %s seed %0d: watchdog, no test end within %0d cycles", dkd_tb_pkg::test_name,
-             dkd_tb_pkg::seed, max_cycles);
+    $display("ERROR %s seed %0d: watchdog after %0d cycles while %s%s", dkd_tb_pkg::test_name, dkd_tb_pkg::seed,
+             max_cycles, phase, end_seen ? $sformatf(", test end code %08x seen", end_value) : "");
     for (int c = 0; c < NCTX; c++)
       $display("ctx %0d: model pc %08x, %0d packets retired, %0d device stores not yet on the bus", c, iss.pc[c],
                iss.retired[c], iss.dev_stores[c].size());
