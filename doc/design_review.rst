@@ -35,12 +35,12 @@ that none does yet.
      - A secondary read-modify-write holds a D-TCM bank and delays the primary's drain.
      - isolation
      - A primary access takes the bank. The read-modify-write keeps its read word and finishes later (see R13).
-     - ``unit/dtcm``, ``isolation``
+     - ``unit/dtcm``, ``isolation``, ``isolation_2``, ``isolation_3``
    * - R5
      - A finished divide and a held split-packet result write port 2 of one bank in the same cycle.
      - data corruption
      - A finished divide waits in its context's result register      ` until port 2 of the bank is idle.
-     - `div_port``
+     - ``div_port``
    * - R6
      - A divide whose packet is flushed still writes its destination, or writes into a new thread after exit.
      - data corruption
@@ -65,12 +65,12 @@ that none does yet.
      - A FIR loading every cycle leaves no slot 3 for secondaries, so utilization stays near 50%.
      - target missed
      - The FIR kernel is register-blocked and each kernel's per-slot bound is computed before measurement.
-     - ``target_util`` (see known issues)
+     - ``target_util_mix``
    * - R11
      - The first handler packet needs slot 3 for a jump, and the primary's device read queues behind secondaries.
      - target missed
      - Vectors are four packets apart. The primary's device reads have their own read ID and the first claim on AR.
-     - ``irq_latency``, ``irq_latency_sec``
+     - ``target_irq_pri``, ``target_irq_pri_bp``, ``target_irq_sec``, ``target_irq_sec_bp``, ``review_r15_arstall``
    * - R12
      - A displaced secondary divide restarts from scratch and never finishes under a periodic primary divide.
      - hang
@@ -90,12 +90,12 @@ that none does yet.
      - An interrupt flushes a primary device read that is presented on AR but not yet accepted, and its data is lost.
      - data corruption
      - A device read is irrevocable from the first cycle of ARVALID, and its packet commits before the entry.
-     - ``review_r15``, ``review_r15_sparse``
+     - ``review_r15``, ``review_r15_sparse``, ``review_r15_arstall``
    * - R16
      - FENCE completes while a device write has no response, so another context can read the old device value.
      - data corruption
      - FENCE also waits for every device write response of its context.
-     - ``review_r16``
+     - ``review_r16``, ``review_r16_bhold``
    * - R17
      - SC.W writes in EX2 and its packet is then flushed by an interrupt, leaving the lock held by nobody.
      - hang
