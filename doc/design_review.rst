@@ -39,7 +39,7 @@ that none does yet.
    * - R5
      - A finished divide and a held split-packet result write port 2 of one bank in the same cycle.
      - data corruption
-     - A finished divide waits in its context's result register      ` until port 2 of the bank is idle.
+     - A finished divide waits in its context's result register until port 2 of the bank is idle.
      - ``div_port``
    * - R6
      - A divide whose packet is flushed still writes its destination, or writes into a new thread after exit.
