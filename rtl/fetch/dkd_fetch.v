@@ -162,7 +162,9 @@ module dkd_fetch (
   wire                     p_fire = primary_valid & can_fetch[p_ctx];
   wire                     p_itcm = p_fire & ~outside[p_ctx];
 
-  // port s, round robin over the others, a freshly redirected context first
+  // port s, round robin over the others, a freshly redirected context first.
+  // the first fetch after a redirect does not yield its bank to a waiting dma,
+  // so an interrupt handler on a secondary is not held up by dma traffic
   reg     [         C-1:0] s_cand;
   reg     [         C-1:0] s_pick;
   reg                      s_fire;
@@ -174,7 +176,7 @@ module dkd_fetch (
   always @(*) begin
     for (cand = 0; cand < C; cand = cand + 1) begin
       s_cand[cand] = can_fetch[cand] & ~(primary_valid & (p_ctx == cand[`DKD_CTX_W-1:0])) &
-          (outside[cand] | ((~p_itcm | (bank[cand] != bank[p_ctx])) & ~s_yield[bank[cand]]));
+          (outside[cand] | ((~p_itcm | (bank[cand] != bank[p_ctx])) & (~s_yield[bank[cand]] | fresh_reg[cand])));
     end
     s_pick = (|(s_cand & fresh_reg)) ? (s_cand & fresh_reg) : s_cand;
     s_fire = 1'b0;
