@@ -153,3 +153,12 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# proofs, models and the physical flow, outside the per-landing checks
+
+include formal/formal.mk
+include syn/syn.mk
+
+.PHONY: model
+model:
+	bash model/run.sh
