@@ -1,0 +1,156 @@
+# Dunkeld-DSP
+
+Dunkeld-DSP is a four-context, four-slot multithreaded VLIW DSP core complex in
+Verilog-2005. One primary context issues each of its 128-bit packets whole, and
+up to three secondary contexts fill the slots that the primary leaves empty.
+Slots 0 and 1 are integer ALUs, slot 2 is the multiply-accumulate slot and slot
+3 is load/store and branch. Operations use RV32IM encodings plus a fixed-point
+set in the custom opcode space.
+
+```
+              boot_addr, boot_run, irq_src[63:0]
+                           |
+   +-----------------------+--------------------------------------------+
+   |  dkd_top                                                           |
+   |                                                                    |
+   |  +-----------+   +-----------+   +-----------------------------+   |
+   |  | dkd_fetch |-->| dkd_merge |-->| dkd_pipe                    |   |
+   |  |  I-TCM    |   |  MG stage |   |  RD  EX1  EX2  WB           |   |
+   |  |  ports P,S|   |  scorebd  |   |  regbanks x4, accbanks x4   |   |
+   |  |  bpred x2 |   |  aging arb|   |  ALU x2, MAC, DIV, BRU      |   |
+   |  |  pktbuf x4|   +-----------+   |  CSRs, commit, traps        |   |
+   |  +-----^-----+                   +-------------+---------------+   |
+   |        |                                       | slot 3            |
+   |        |         +-----------+   +-------------v---------------+   |
+   |        |         | dkd_sched |   | dkd_lsu                     |   |
+   |        |         +-----------+   |  D-TCM 4 banks, store bufs  |   |
+   |        |                         +------+---------------+------+   |
+   |        | itcm dma        dtcm dma ^     | device        | sysreg   |
+   |  +-----+-------------------------+-+  +-v-------------+ +v------+  |
+   |  | dkd_axi_slave (64-bit)          |  | dkd_axi_master| |apb_regs| |
+   |  +--------------^------------------+  |  (128-bit)    | | intc   | |
+   |                 |                     +-------+-------+ | debug  | |
+   |                 |                             |         | cnt    | |
+   +-----------------+-----------------------------+---------+---^----+-+
+                  s_axi_*                       m_axi_*        s_apb_*
+```
+
+## Features
+
+- Four hardware contexts, each with 31 general registers, four 40-bit
+  accumulators, CSRs and M and U modes.
+- Primary packets issue whole in one cycle. Secondary operations fill free
+  slots of matching kind with per-slot arbitration by priority plus aging,
+  operand capture for packets that split across cycles, and commit of a packet
+  as a whole.
+- Eight-stage pipeline (F1 F2 PB MG RD EX1 EX2 WB) with bypass from EX2 and WB,
+  two-cycle MAC and D-TCM load use, and back-to-back accumulation.
+- 64 KB I-TCM with two fetch ports, split gshare and BTB predictor in flops,
+  and per-context return stacks.
+- 128 KB D-TCM in four banks with the primary first, per-context four-entry
+  store buffers with forwarding, LR/SC, and read-modify-write that loses no
+  concurrent DMA write.
+- Shared radix-4 divider that parks a secondary divide when the primary needs
+  it.
+- Precise traps at packet granularity, vectored interrupts from a 64-source
+  controller, WFI, and halt and resume over APB.
+- AXI4 128-bit master for device accesses, AXI4 64-bit slave into both TCMs,
+  APB system registers and cycle, issue, retire and stall counters.
+
+The specification is in `doc/`: the design (`doc/design.rst`), the
+instruction set (`doc/isa.rst`), the ports and registers (`doc/interface.rst`)
+and the review cases (`doc/design_review.rst`). Software sees the block through
+`sw/dkd_regs.h`.
+
+## Building and testing
+
+```
+make lint test elab
+```
+
+This is the command that CI runs (`.ci/run`). `make lint` runs Verilator
+`-Wall` and slang on the design, `make test` runs the unit testbenches and the
+top-level tests of `dv/tests/list.txt` against the reference model, and
+`make elab` checks the Yosys elaboration for latches, combinational loops and
+undriven or multiply driven nets. The tools come from Debian and the machine
+image: Verilator 5.052, slang, Yosys, `gcc-riscv64-unknown-elf` and QEMU.
+
+Spike is not packaged for the project's machines, so the RV32IM programs are
+compared with `qemu-riscv32`, the nearest packaged RISC-V simulator.
+
+## Results
+
+Figures from the runs of this release. Each names the make target that
+measured it. The targets are the customer's requirements.
+
+| Measurement | Target | Result | Make target (test) |
+| --- | --- | --- | --- |
+| Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`target_irq_pri`, `target_irq_pri_bp`) |
+| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 16 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`) |
+| Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
+| Longest wait of a ready secondary operation in free cycles | at most 32 | 22 | `make test` (`target_progress`, `target_progress_dma`) |
+| Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets | `make test` (`isolation`, `isolation_2`, `isolation_3`) |
+| Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
+| Aging bound, slots 2 and 3, handler priority free | at most 32 | 18, proved unbounded | `make formal` |
+| Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
+| D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
+| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
+
+The latency tests take issue as retire minus four cycles, because nothing
+stalls after MG. The utilization test prints each kernel's per-slot rate when
+it runs alone before it measures the mix. The synthesis figures are before
+placement, and `syn/README.rst` has the full table.
+
+## Known issues
+
+Each line is a feature not yet built, a target not yet met, or a weakness
+found by a test, a proof or by reading.
+
+- Create, join and exit, the ready queue, the join table and the scheduler
+  local interrupt are not built. The thread operations raise an
+  illegal-instruction trap, so review cases R7, R8 and R18 and the corner case
+  of an exit while a joiner sleeps and the ready queue is full are not covered.
+- The I-cache, the D-cache and its MSHRs are not built. The cacheable region
+  faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
+  unused.
+- The MPU is not built, and its CSRs are illegal.
+- Packet step, breakpoints, watchpoints and register and memory access over
+  APB are not built, so the corner case of an interrupt during a packet step is
+  not covered.
+- `make pnr` has not passed. No unit reached a routed and checked layout: the
+  system register block was stopped in detailed routing after 51 minutes, and
+  the AXI slave failed hold repair in clock-tree synthesis because the port
+  minimum delays are referenced to the ideal clock. Other units were not run.
+- `make synth` of the full top did not finish within the session, and the
+  pipeline unit's synthesis did not either. The six units that finished meet
+  2500 ps before placement.
+- The aging bound of 22 for the ALU pair with eight requesters is simulated
+  only. Its proof did not finish in 30 minutes.
+- The progress target can be exceeded when other secondaries are entered by
+  interrupts again and again during one wait, because nothing limits the rate
+  of entries.
+- A primary that runs a one-packet loop from the I-TCM holds off DMA to that
+  bank for as long as it loops. This is specified, and software parks such a
+  context in WFI.
+- DMA that keeps writing one D-TCM word makes a secondary read-modify-write of
+  that word restart without bound.
+- LR.W sets its reservation at its bank read even when its packet is flushed
+  later.
+- Local interrupts (bus error, scheduler) do not give their handler's first
+  packet the highest secondary priority.
+- Traps and interrupts do not repair the predictor's global history and return
+  stack, which costs prediction accuracy only.
+- The reference model makes a store visible to other contexts when it commits,
+  while the design does so when it drains. Tests therefore pass flags between
+  contexts through device memory.
+- The design has no documented issue probe, so the latency tests infer issue
+  from retire.
+- The Murphi model bounds the operations of each source to finish within five
+  minutes, models one bank, and leaves out device accesses, FENCE, faults and
+  interrupt flushes.
+- CI runs `make lint test elab` and the mutants of the units listed in
+  `dv/mutants_enabled.txt`. Coverage and the proofs join CI once every unit of
+  the architecture runs at the top level. Until then `make formal` and
+  `make model` run outside CI.
+- Images do not depend on the kernel fragments that the target programs
+  include, so `make clean` is needed after editing one.
