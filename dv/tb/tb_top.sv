@@ -411,6 +411,73 @@ module tb_top;
     apb_expect(16'h1004, 32'hFFFF_FFFF, 32'h0000_013F);
     apb_write(16'h1004, 32'h0);
     apb_expect(16'h1004, 32'hFFFF_FFFF, 32'h0);
+    register_sweep();
+  endtask
+
+  // every register of the map once, with its reset value, then written and read back
+  task automatic register_sweep();
+    bit [31:0] value;
+    bit [31:0] first;
+    bit [31:0] second;
+
+    for (int n = 0; n < 64; n++) begin
+      value = {22'd0, n[1:0], 2'd0, 1'b1, n[2], 4'd0};
+      apb_expect(16'h1000 + 16'(4 * n), 32'hFFFF_FFFF, 32'h0);
+      apb_write(16'h1000 + 16'(4 * n), value);
+      apb_expect(16'h1000 + 16'(4 * n), 32'hFFFF_FFFF, value);
+      apb_write(16'h1000 + 16'(4 * n), 32'h0);
+    end
+    for (int c = 0; c < 4; c++) begin
+      apb_expect(16'h1110 + 16'(4 * c), 32'hFFFF_FFFF, 32'h0);
+      apb_write(16'h1110 + 16'(4 * c), 32'(c + 9));
+      apb_expect(16'h1110 + 16'(4 * c), 32'hFFFF_FFFF, 32'(c + 9));
+      apb_write(16'h1110 + 16'(4 * c), 32'h0);
+    end
+    apb_expect(16'h1100, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(16'h1104, 32'hFFFF_FFFF, 32'h0);
+    apb_write(16'h1100, 32'hFFFF_FFFF);
+    apb_write(16'h1104, 32'hFFFF_FFFF);
+    apb_expect(16'h1100, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(16'h1104, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(16'h1120, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(16'h1124, 32'hFFFF_FFFF, 32'h0);
+    apb_write(16'h1120, 32'h1);
+
+    // counters run on cycles alone while every context is halted or free
+    for (int s = 0; s < 4; s++) apb_expect(16'h0110 + 16'(4 * s), 32'hFFFF_FFFF, 32'h0);
+    for (int c = 0; c < 4; c++) begin
+      apb_expect(16'h0120 + 16'(4 * c), 32'hFFFF_FFFF, 32'h0);
+      apb_expect(16'h0130 + 16'(4 * c), 32'hFFFF_FFFF, 32'h0);
+    end
+    apb_expect(16'h0140, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(16'h010C, 32'hFFFF_FFFF, 32'h0);
+    apb_read(16'h0108, first);
+    apb_read(16'h0108, second);
+    if (second <= first) dkd_tb_pkg::fail($sformatf("cycle counter did not advance: %08x then %08x", first, second));
+    apb_write(16'h0108, 32'h0);
+    apb_write(16'h0100, 32'h3);
+    apb_read(16'h0108, first);
+    if (first >= second) dkd_tb_pkg::fail($sformatf("cycle counter not cleared: %08x after %08x", first, second));
+    apb_expect(16'h0100, 32'h0000_0001, 32'h1);
+    apb_write(16'h0100, 32'h0);
+    apb_read(16'h0108, first);
+    apb_read(16'h0108, second);
+    if (second != first) dkd_tb_pkg::fail($sformatf("cycle counter ran while disabled: %08x then %08x", first, second));
+    apb_write(16'h0100, 32'h1);
+
+    // primary select and the context states of free contexts
+    apb_write(16'h0004, 32'h2);
+    apb_expect(16'h0004, 32'h0000_0003, 32'h2);
+    apb_write(16'h0004, 32'h0);
+    apb_expect(16'h0004, 32'h0000_0003, 32'h0);
+    apb_expect(16'h0010, 32'h0000_7770, 32'h0);
+    apb_write(16'h0010, 32'h1);
+    apb_write(16'h0014, 32'h1);
+    apb_write(16'h000C, 32'h1);
+    for (int c = 1; c < 4; c++) begin
+      apb_expect(SYS_DBG + 16'(256 * c) + 16'h0004, 32'h0000_0071, 32'h0);
+      apb_expect(SYS_DBG + 16'(256 * c) + 16'h000C, 32'h0000_0003, 32'h0);
+    end
   endtask
 
   // program images go in through the dma port, eight bytes a beat
