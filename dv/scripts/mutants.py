@@ -361,10 +361,15 @@ def copy_tree(destination):
     if os.path.exists(destination):
         shutil.rmtree(destination)
     os.makedirs(destination)
-    for name in ("rtl", "dv"):
-        shutil.copytree(os.path.join(ROOT, name), os.path.join(destination, name),
-                        ignore=shutil.ignore_patterns("__pycache__"))
-    shutil.copy(os.path.join(ROOT, "Makefile"), destination)
+    for name in sorted(os.listdir(ROOT)):
+        if name in ("build", ".git"):
+            continue
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(destination, name),
+                            ignore=shutil.ignore_patterns("__pycache__", "build"))
+        else:
+            shutil.copy(source, destination)
 
 
 BUILD_JOBS = 2
