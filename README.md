@@ -68,12 +68,23 @@ and the review cases (`doc/design_review.rst`). Software sees the block through
 make lint test elab
 ```
 
-This is the command that CI runs (`.ci/run`). `make lint` runs Verilator
+This is the command that CI runs (`.ci/run`), followed by `make mutants-ci`. `make lint` runs Verilator
 `-Wall` and slang on the design, `make test` runs the unit testbenches and the
 top-level tests of `dv/tests/list.txt` against the reference model, and
 `make elab` checks the Yosys elaboration for latches, combinational loops and
 undriven or multiply driven nets. The tools come from Debian and the machine
 image: Verilator 5.052, slang, Yosys, `gcc-riscv64-unknown-elf` and QEMU.
+
+| Target | Work |
+| --- | --- |
+| `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter |
+| `make model` | Murphi model of the D-TCM load/store pipeline (apt package rumur) |
+| `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
+| `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
+| `make pnr` | layout of each unit with the stock OpenROAD flow |
+
+The full top is past 40,000 cells, so `make pnr` lays it out unit by unit from
+one configuration and one SDC (`syn/`).
 
 Spike is not packaged for the project's machines, so the RV32IM programs are
 compared with `qemu-riscv32`, the nearest packaged RISC-V simulator.
@@ -152,5 +163,9 @@ found by a test, a proof or by reading.
   `dv/mutants_enabled.txt`. Coverage and the proofs join CI once every unit of
   the architecture runs at the top level. Until then `make formal` and
   `make model` run outside CI.
+- Mutants 1.10 (trap unit hold sequence), 1.14 (load decode of LBU and LHU in the
+  load/store unit) and 1.20 (primary flag of a device read) survive their
+  tests, and no new test kills them yet. Mutants 1.24 and 2.01 are waived as
+  equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
