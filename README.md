@@ -96,6 +96,9 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
+| Unit testbenches and top-level tests against the reference model | all pass | 85 passed, 0 failed | `make test` |
+| RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir | `make test` (`checksum`, `sort`, `fir`) |
+| Lint and elaboration | clean | clean, 39,997 cells after flattening | `make lint elab` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`target_irq_pri`, `target_irq_pri_bp`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 16 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
