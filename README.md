@@ -166,10 +166,11 @@ found by a test, a proof or by reading.
   `dv/mutants_enabled.txt`. Coverage and the proofs join CI once every unit of
   the architecture runs at the top level. Until then `make formal` and
   `make model` run outside CI.
-- Mutants 1.09 (return-stack pop in fetch, which changes prediction timing
-  only), 1.10 (trap unit hold sequence), 1.14 (load decode of LBU and LHU in
-  the load/store unit) and 1.20 (primary flag of a device read) survive their
-  tests, and no new test kills them yet. Mutants 1.24 and 2.01 are waived as
+- Mutants 1.02 (I-TCM read-modify-write state compare, which the fetch
+  testbench stopped reaching once the first fetch after a redirect kept its
+  bank), 1.09 (return-stack pop in fetch, which changes prediction timing
+  only), 1.10 (trap unit hold sequence) and 1.20 (primary flag of a device
+  read) survive their tests, and no new test kills them yet. Mutants 1.24 and 2.01 are waived as
   equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
