@@ -96,7 +96,7 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 85 passed, 0 failed | `make test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 86 passed, 0 failed | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir | `make test` (`checksum`, `sort`, `fir`) |
 | Lint and elaboration | clean | clean, 39,997 cells after flattening | `make lint elab` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`target_irq_pri`, `target_irq_pri_bp`) |
