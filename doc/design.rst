@@ -299,21 +299,59 @@ be written from any context through the ``primary`` CSR and from APB, and the
 change takes effect in the next cycle. If the named context is not running,
 every slot is free to the secondaries.
 
-Create, join and exit, the 16-entry ready queue and the join table are not in
-this release, and the thread operations raise an illegal-instruction trap.
-Their rules are fixed here so that software and the reference model can rely
-on them:
+TCREATE takes an entry address (rs1), an argument (rs2) and a 4-bit priority
+(funct7 bits 3:0). It first waits until the caller's store buffer is empty and
+every device write of the caller has its response, so the new thread sees
+everything the caller stored. In the scheduler step it allocates a thread
+identifier and starts the thread at once in the lowest-numbered free context,
+or appends it to the 16-entry ready queue when no context is free. ``rd``
+receives the identifier. When no context is free and the queue is full, ``rd``
+receives 0, no thread is made, and the operation never waits for an entry.
 
-* Create returns a nonzero thread identifier, or zero when the ready queue is
-  full, and never waits for a free queue entry.
-* Join sleeps while its target is queued or holds a context in any state
-  (running, sleeping in a join, waiting in WFI or halted), and completes at
-  once only for an identifier that has exited or was never issued.
-* Create and exit first wait until the caller's store buffer is empty and its
-  device writes are answered.
-* When the ready queue is not empty, no context is free and no context other
-  than the primary runs, the joiners of queued threads get the scheduler
-  local interrupt.
+A started thread runs at its entry with ``a0`` set to the argument, its
+priority as the context's base priority (``prio``), its identifier in ``tid``
+and the privilege of its creator. ``mstatus`` and ``level`` are cleared. The
+other registers, the accumulators and the other CSRs, the MPU regions among
+them, are as the context's previous thread left them, or at their reset values.
+
+Identifiers are eight bits and never 0. The boot thread has identifier 1. Each
+create takes the next value after the last one issued, wrapping from 255 to 1,
+that no queued thread and no context holds. An identifier is therefore never
+issued again while its thread is queued or holds a context.
+
+TJOIN (rs1 = identifier) completes at once when the identifier is 0, is the
+caller's own, has exited or was never issued. Otherwise the caller sleeps in the
+join table while the target is queued or holds a context in any state
+(running, sleeping in a join, waiting in WFI or halted). The join packet
+commits when the target exits.
+
+TEXIT waits like TCREATE. Then, in one scheduler step, its packet commits, the
+context's divide is cancelled, the context is freed (``tid`` reads 0), every
+joiner of the thread wakes and commits its join, and the head of the ready
+queue starts in the freed context. The queue releases the highest priority
+first and the oldest among equal priorities. The primary-select register names
+a context, so a thread started in the primary's context becomes the primary.
+When the queue is empty the context stays free and, if it was the primary,
+every slot is free to the secondaries.
+
+The scheduler performs at most one thread operation per cycle. The primary's
+operation goes first and the secondaries' take turns round-robin, so two
+creates never compete for the last queue entry in one cycle, and a create and
+an exit of two contexts take effect in the order in which they are served.
+Create, exit and a join that completes at once take a fixed number of cycles
+on the primary.
+
+When the ready queue is not empty, no context is free and no context other
+than the primary is running, every context that sleeps in a join on a queued
+thread gets the scheduler local interrupt (code 80), so that software can free
+a context. An interrupt routed to a context sleeping in a join wakes it into
+its handler with ``mepc`` at the join packet, so the join is retried on return.
+An interrupt routed to a free context stays pending and is taken only once a
+thread running there enables it. A debug halt of a sleeping joiner halts it
+with its PC at the join packet, and a resume retries the join.
+
+The scheduler state is readable over APB: ``CTX_STATE``, ``CTX_TID`` and
+``RQ_COUNT``.
 
 Interrupts
 ----------
@@ -328,11 +366,40 @@ handler's first packet need not hold a jump.
 Debug
 -----
 
-Each context can be halted and resumed over APB. A halt is taken at a packet
-boundary like an interrupt, and the context's PC is then the oldest packet that
-had not committed. A PC written while halted is where the context resumes.
-Packet step, breakpoints, watchpoints and register and memory access are not in
-this release.
+Each context can be halted, resumed and stepped over APB. A halt is taken at a
+packet boundary like an interrupt, and the context's PC is then the oldest
+packet that had not committed. The context is quiet, and ``DBG_STATUS`` shows
+it halted, once its divide and outstanding loads are done. A PC written while
+halted is where the context resumes.
+
+A step of a halted context runs exactly one packet and halts again with cause
+step. A secondary packet that splits across cycles counts as one packet. The
+first packet after a resume or a step is not checked against the breakpoints.
+Interrupts are taken during a step only when ``DBG_CFG.STEPIE`` is set. The
+entry then counts as the step, and the context halts with its PC at the
+handler's first packet, which has not issued. Without ``STEPIE`` an interrupt
+stays pending during the step and is taken after the next resume.
+
+Four breakpoints on packet address and two watchpoints on data word address
+are shared by the contexts, each with a context mask. A breakpoint halts its
+context before the matching packet issues. A watchpoint on loads, stores or
+both halts its context when a matching load, store, LR.W or SC.W reaches WB,
+and the packet does not commit. A matching store therefore never enters the
+store buffer. The PC is then the matching packet. When ``DBG_CFG.EBREAK`` is
+set, EBREAK halts the context with its PC at the EBREAK packet instead of
+raising the breakpoint exception.
+
+The registers, accumulators, PC and CSRs of a halted context are read and
+written through ``DBG_SEL`` and ``DBG_DATA``. An access to a context that is
+not halted, or to a selector that does not exist, completes with ``pslverr``.
+Memory is reached through ``DBG_MEM_ADDR`` and ``DBG_MEM_DATA`` one 32-bit word
+at a time. TCM words go through the DMA port's path and lose to the primary as
+DMA does. Device and cacheable addresses go over the AXI master, uncached, on
+the read ID shared with the secondaries' device reads. Debug memory accesses
+are not checked by the MPU, do not look into the store buffers or the
+D-cache, and are not ordered against the stores that a context has buffered.
+The host halts a context and cleans the D-cache before it reads data that the
+context wrote.
 
 RAMs
 ----

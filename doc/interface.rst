@@ -157,6 +157,11 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
      - RO
      - 0
      - entries in the ready queue
+   * - 0x0018
+     - ``CTX_TID``
+     - RO
+     - 0x1
+     - bits 8c+7:8c thread identifier of context c, 0 for a free context
    * - 0x0100
      - ``CNT_CTRL``
      - RW
@@ -226,12 +231,12 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
      - ``DBG_CTRL[c]``
      - WO
      - 0
-     - bit 0 halt, bit 1 resume (bit 2 step, not in this release)
+     - bit 0 halt, bit 1 resume, bit 2 step one packet (of a halted context)
    * - 0x2004+256c
      - ``DBG_STATUS[c]``
      - RO
      - 0
-     - bit 0 halted, bits 6:4 state
+     - bit 0 halted and quiet, bits 6:4 state
    * - 0x2008+256c
      - ``DBG_PC[c]``
      - RW
@@ -241,7 +246,58 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
      - ``DBG_CAUSE[c]``
      - RO
      - 0
-     - bit 0 halted on request, bit 1 halted at boot
+     - cause of the last halt, one bit set: bit 0 request, bit 1 boot, bit 2 step,
+       bit 3 breakpoint, bit 4 watchpoint, bit 5 EBREAK
+   * - 0x2010+256c
+     - ``DBG_SEL[c]``
+     - RW
+     - 0
+     - bits 15:0 item of a halted context: 0 to 31 register x0 to x31, 0x20+2a
+       bits 31:0 and 0x21+2a bits 39:32 of accumulator a, 0x1000+n CSR n
+   * - 0x2014+256c
+     - ``DBG_DATA[c]``
+     - RW
+     - 0
+     - the item named by ``DBG_SEL[c]``. Writes to x0 and to read-only CSRs
+       are ignored, and MPU lock rules apply
+   * - 0x2018+256c
+     - ``DBG_CFG[c]``
+     - RW
+     - 0
+     - bit 0 EBREAK halts the context, bit 1 interrupts are taken during a step
+   * - 0x2400+8i
+     - ``BP_ADDR[i]``
+     - RW
+     - 0
+     - breakpoint i (0 to 3), packet address, bits 3:0 read 0
+   * - 0x2404+8i
+     - ``BP_CTRL[i]``
+     - RW
+     - 0
+     - bits 3:0 context mask, 0 disables the breakpoint
+   * - 0x2420+8j
+     - ``WP_ADDR[j]``
+     - RW
+     - 0
+     - watchpoint j (0 or 1), data word address, bits 1:0 read 0
+   * - 0x2424+8j
+     - ``WP_CTRL[j]``
+     - RW
+     - 0
+     - bits 3:0 context mask, bit 8 loads, bit 9 stores
+   * - 0x2440
+     - ``DBG_MEM_ADDR``
+     - RW
+     - 0
+     - word address of a debug memory access, bits 1:0 read 0
+   * - 0x2444
+     - ``DBG_MEM_DATA``
+     - RW
+     - 0
+     - a read returns the word at ``DBG_MEM_ADDR``, a write stores to it with
+       ``pstrb`` as byte enables. The access holds ``pready`` low until done
+       and ends with ``pslverr`` for the system-register region, an unmapped
+       address or an AXI error response
 
 The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
 WFI and 4 halted. After reset context 0 is running, or halted with ``DBG_PC``
@@ -249,9 +305,9 @@ at ``boot_addr`` when ``boot_run`` is 0, and the other contexts are free. The
 counters wrap.
 
 A halt request to a free context halts it at once. The host starts a context
-by halting it, writing ``DBG_PC`` and resuming it, which is also how a free
-context is given work while the thread operations are not available. A write
-to ``DBG_PC`` of a context that is not halted is ignored.
+by halting it, writing ``DBG_PC`` and resuming it. A write to ``DBG_PC`` of a
+context that is not halted is ignored. A step, ``DBG_SEL`` or ``DBG_DATA``
+access to a context that is not halted completes with ``pslverr``.
 
 A core load from an unmapped system register offset raises a load access
 fault. A core store to an unmapped or read-only system register is ignored.

@@ -168,9 +168,13 @@ funct7  Name       Operation
 8       IINVALALL  invalidate the whole I-cache (rs1 = 0)
 ======= ========== ========================================================
 
-The caches are not in this release, so the CMO operations have no effect other
-than serializing the context. The thread operations raise an
-illegal-instruction trap in this release.
+TCREATE, TJOIN and TEXIT are described with the thread scheduler in the design
+description. A TCREATE whose entry is not 16-byte aligned raises an
+instruction-address-misaligned trap with ``mtval`` set to the entry, and no
+thread is made. The thread operations are legal in U mode.
+
+The cache maintenance operations by address are checked by the MPU as stores.
+The whole-cache operations and IINVALALL are illegal in U mode.
 
 Serializing operations
 ----------------------
@@ -185,8 +189,7 @@ Registers and CSRs
 
 Each context has 31 general registers (``x0`` reads as zero), four 40-bit
 accumulators, and the CSRs below. Every CSR resets to 0 unless the table says
-otherwise. A CSR number not in the table is illegal, as are the MPU numbers
-``0x7D0`` to ``0x7EF`` in this release.
+otherwise. A CSR number not in the table is illegal.
 
 ====== ========= ====== ========================================================================
 Number Name      Access Content
@@ -208,6 +211,8 @@ Number Name      Access Content
 0x7C0  prio      M RW   bits 3:0, base priority of the thread
 0x7C1  primary   M RW   bits 1:0, the primary-select register shared by all contexts
 0x7C2  level     M RW   bits 3:0 current interrupt level, bits 7:4 previous level
+0x7D0  mpuaddr0  M RW   region 0 base, bits 31:5 (bits 4:0 read 0), 0x7D1 to 0x7DF regions 1 to 15
+0x7E0  mpucfg0   M RW   region 0 limit and permissions, 0x7E1 to 0x7EF regions 1 to 15
 0xFC0  tid       M RO   thread identifier (1 for the boot thread, 0 for a free context)
 ====== ========= ====== ========================================================================
 
@@ -228,13 +233,16 @@ A trap is taken at packet granularity. The packet that traps writes nothing,
 Cause Event                                         mtval
 ===== ============================================= ==============================
 0     taken control transfer to a misaligned target the target
-1     fetch outside the I-TCM                       the packet address
+1     fetch outside the I-TCM or the cacheable      the packet address
+      region, MPU execute fault, fetch bus error
 2     illegal packet                                0
 3     EBREAK                                        0
 4     misaligned load, LR.W                         the address
-5     load access fault or load bus error           the address
+5     load access fault, MPU read fault on a load   the address
+      or LR.W, load bus error
 6     misaligned store, SC.W                        the address
-7     store access fault                            the address
+7     store access fault, MPU write fault on a      the address
+      store, SC.W or CMO by address
 8     ECALL from U mode                             0
 11    ECALL from M mode                             0
 ===== ============================================= ==============================
@@ -243,6 +251,38 @@ Misalignment is checked before the access fault. On entry ``mstatus.MPIE``
 takes ``MIE``, ``MIE`` is cleared, ``MPP`` takes the privilege, and the context
 enters M mode. MRET restores the privilege from ``MPP``, sets ``MIE`` from
 ``MPIE``, sets ``MPIE`` and sets ``MPP`` to U, and continues at ``mepc``.
+
+Memory protection
+-----------------
+
+Each context has 16 regions. Region n is described by ``mpuaddr<n>`` and
+``mpucfg<n>``, both in granules of 32 bytes.
+
+============ ====== =============================================================
+CSR          Bits   Content
+============ ====== =============================================================
+mpuaddr<n>   31:5   first granule of the region (base address bits 31:5)
+mpucfg<n>    31:5   last granule of the region, included (limit address bits 31:5)
+mpucfg<n>    0      R, loads and LR.W allowed
+mpucfg<n>    1      W, stores, SC.W and CMOs by address allowed
+mpucfg<n>    2      X, fetch allowed
+mpucfg<n>    3      EN, region enabled
+mpucfg<n>    7      L, region locked. It binds M mode, and writes to both of its
+                    CSRs are ignored until reset
+============ ====== =============================================================
+
+Region n matches an address when it is enabled and the address bits 31:5 lie
+between its base and its limit, both included. The lowest-numbered matching
+region decides the access. In U mode an access that matches no region faults.
+In M mode only locked regions are checked, and an access that matches no
+locked region is allowed. Fetch is checked once per packet, and loads and
+stores once per operation, because an aligned access never crosses a granule.
+Misalignment is checked before the MPU. Every region resets to disabled and
+unlocked, so U mode can reach nothing until regions are set up.
+
+A write to an MPU CSR serializes its context like every CSR write, so the next
+packet and its fetch are checked against the new regions. DMA and debug
+memory accesses are not checked.
 
 Interrupts
 ----------

@@ -267,7 +267,7 @@
 `define DKD_CSR_PRIMARY 12'h7C1
 `define DKD_CSR_LEVEL 12'h7C2
 `define DKD_CSR_TID 12'hFC0
-`define DKD_CSR_MPUBASE0 12'h7D0
+`define DKD_CSR_MPUADDR0 12'h7D0
 `define DKD_CSR_MPUCFG0 12'h7E0
 
 // csr fields
@@ -280,6 +280,24 @@
 `define DKD_MISA_VALUE 32'h4000_1100
 `define DKD_PRIV_U 2'b00
 `define DKD_PRIV_M 2'b11
+
+// thread scheduler
+`define DKD_RQ_DEPTH 16
+`define DKD_RQ_IDX_W 4
+`define DKD_RQ_CNT_W 5
+`define DKD_TID_BOOT 8'd1
+
+// mpu regions, base and limit in 32-byte granules
+`define DKD_MPU_NREG 16
+`define DKD_MPU_IDX_W 4
+`define DKD_MPU_GRAN 5
+`define DKD_MPU_ADDR 31:5
+`define DKD_MPU_LIMIT 31:5
+`define DKD_MPU_R 0
+`define DKD_MPU_W 1
+`define DKD_MPU_X 2
+`define DKD_MPU_EN 3
+`define DKD_MPU_L 7
 
 // context states
 `define DKD_CST_W 3
@@ -296,6 +314,7 @@
 `define DKD_SR_BUSERR_ADDR 16'h000C
 `define DKD_SR_CTX_STATE 16'h0010
 `define DKD_SR_RQ_COUNT 16'h0014
+`define DKD_SR_CTX_TID 16'h0018
 `define DKD_SR_CNT_CTRL 16'h0100
 `define DKD_SR_CNT_CYCLE_LO 16'h0108
 `define DKD_SR_CNT_CYCLE_HI 16'h010C
@@ -317,7 +336,33 @@
 `define DKD_SR_DBG_CAUSE 8'h0C
 `define DKD_SR_DBG_SEL 8'h10
 `define DKD_SR_DBG_DATA 8'h14
+`define DKD_SR_DBG_CFG 8'h18
+`define DKD_SR_DBG_BP0 16'h2400
+`define DKD_SR_DBG_WP0 16'h2420
+`define DKD_SR_DBG_TRIG_STRIDE 16'h0008
+`define DKD_SR_DBG_MEM_ADDR 16'h2440
+`define DKD_SR_DBG_MEM_DATA 16'h2444
 `define DKD_SR_ID_VALUE 32'h444B_0100
+
+// debug fields
+`define DKD_DBG_NBP 4
+`define DKD_DBG_NWP 2
+`define DKD_DBG_CTRL_HALT 0
+`define DKD_DBG_CTRL_RESUME 1
+`define DKD_DBG_CTRL_STEP 2
+`define DKD_DBG_CFG_EBREAK 0
+`define DKD_DBG_CFG_STEPIE 1
+`define DKD_DBG_CAUSE_REQ 0
+`define DKD_DBG_CAUSE_BOOT 1
+`define DKD_DBG_CAUSE_STEP 2
+`define DKD_DBG_CAUSE_BP 3
+`define DKD_DBG_CAUSE_WP 4
+`define DKD_DBG_CAUSE_EBREAK 5
+`define DKD_DBG_SEL_ACC 12'h020
+`define DKD_DBG_SEL_CSR 16'h1000
+`define DKD_DBG_TRIG_MASK 3:0
+`define DKD_DBG_WP_LOAD 8
+`define DKD_DBG_WP_STORE 9
 
 // intc source configuration fields
 `define DKD_INTC_PRIO 3:0
