@@ -267,7 +267,7 @@ mpucfg<n>    0      R, loads and LR.W allowed
 mpucfg<n>    1      W, stores, SC.W and CMOs by address allowed
 mpucfg<n>    2      X, fetch allowed
 mpucfg<n>    3      EN, region enabled
-mpucfg<n>    7      L, region locked. It binds M mode, and writes to both of its
+mpucfg<n>    4      L, region locked. It binds M mode, and writes to both of its
                     CSRs are ignored until reset
 ============ ====== =============================================================
 

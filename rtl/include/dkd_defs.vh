@@ -297,7 +297,7 @@
 `define DKD_MPU_W 1
 `define DKD_MPU_X 2
 `define DKD_MPU_EN 3
-`define DKD_MPU_L 7
+`define DKD_MPU_L 4
 
 // context states
 `define DKD_CST_W 3

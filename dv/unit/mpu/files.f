@@ -1,0 +1,2 @@
+rtl/ctrl/dkd_mpu.v
+dv/unit/mpu/tb_mpu.sv
