@@ -58,11 +58,53 @@ module dkd_apb_regs (
     output wire [`DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio,
     output wire [            `DKD_NCTX-1:0] irq_pending_any,
 
-    // debug
-    output wire [`DKD_NCTX-1:0] dbg_halt_req,
-    output wire [`DKD_NCTX-1:0] dbg_resume,
-    output wire [`DKD_NCTX-1:0] dbg_pc_we,
-    output wire [`DKD_XLEN-1:0] dbg_pc_wdata
+    // debug run control
+    input  wire [  `DKD_NCTX-1:0] ctx_quiet,
+    input  wire [  `DKD_NCTX-1:0] halt_event,
+    input  wire [`DKD_NCTX*3-1:0] halt_code,
+    output wire [  `DKD_NCTX-1:0] dbg_halt_req,
+    output wire [  `DKD_NCTX-1:0] dbg_resume,
+    output wire [  `DKD_NCTX-1:0] dbg_step,
+    output wire [  `DKD_NCTX-1:0] dbg_pc_we,
+    output wire [  `DKD_XLEN-1:0] dbg_pc_wdata,
+    output wire [  `DKD_NCTX-1:0] dbg_cfg_ebreak,
+    output wire [  `DKD_NCTX-1:0] dbg_cfg_stepie,
+
+    // debug triggers
+    output wire [       `DKD_DBG_NBP*28-1:0] bp_addr,
+    output wire [`DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask,
+    output wire [       `DKD_DBG_NWP*30-1:0] wp_addr,
+    output wire [`DKD_DBG_NWP*`DKD_NCTX-1:0] wp_mask,
+    output wire [          `DKD_DBG_NWP-1:0] wp_load,
+    output wire [          `DKD_DBG_NWP-1:0] wp_store,
+
+    // debug items of a halted context
+    output wire                  item_valid,
+    output wire [`DKD_CTX_W-1:0] item_ctx,
+    output wire [          15:0] item_sel,
+    output wire                  item_write,
+    output wire [          31:0] item_wdata,
+    input  wire [          31:0] item_rdata,
+    input  wire                  item_err,
+
+    // debug memory words
+    output wire                    tcm_req,
+    output wire                    tcm_itcm,
+    output wire                    tcm_we,
+    output wire [`DKD_DTCM_AW-1:2] tcm_addr,
+    output wire [            31:0] tcm_wdata,
+    output wire [             3:0] tcm_wstrb,
+    input  wire                    tcm_gnt,
+    input  wire [            31:0] tcm_rdata,
+    output wire                    bus_req,
+    output wire                    bus_write,
+    output wire [            31:0] bus_addr,
+    output wire [            31:0] bus_wdata,
+    output wire [             3:0] bus_wstrb,
+    input  wire                    bus_accept,
+    input  wire                    bus_done,
+    input  wire [            31:0] bus_rdata,
+    input  wire                    bus_err
 );
 
   localparam integer NumCtx = `DKD_NCTX;
@@ -91,6 +133,7 @@ module dkd_apb_regs (
 
   reg               resp_valid_reg;
   reg               resp_apb_reg;
+  reg               resp_long_reg;
   reg  [      31:0] local_rdata_reg;
   reg               local_err_reg;
 
@@ -105,12 +148,17 @@ module dkd_apb_regs (
   wire              intc_err;
   wire [      31:0] debug_rdata;
   wire              debug_err;
+  wire              debug_long;
+  wire              long_done;
+  wire [      31:0] long_rdata;
+  wire              long_err;
 
   // requesters, the core path first
   wire              apb_access = s_apb_psel & s_apb_penable & ~apb_busy_reg;
   wire              core_go = sr_valid & rst_n;
   wire              apb_go = apb_access & rst_n & ~sr_valid;
-  wire              apb_done = resp_valid_reg & resp_apb_reg;
+  // a debug data access answers apb later, with its own data and error
+  wire              apb_done = (resp_valid_reg & resp_apb_reg & ~resp_long_reg) | long_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -119,12 +167,14 @@ module dkd_apb_regs (
       req_apb_reg    <= 1'b0;
       resp_valid_reg <= 1'b0;
       resp_apb_reg   <= 1'b0;
+      resp_long_reg  <= 1'b0;
     end else begin
       apb_busy_reg   <= (apb_busy_reg & ~apb_done) | apb_go;
       req_valid_reg  <= core_go | apb_go;
       req_apb_reg    <= apb_go;
       resp_valid_reg <= req_valid_reg;
       resp_apb_reg   <= req_apb_reg;
+      resp_long_reg  <= req_valid_reg & debug_long;
     end
   end
 
@@ -258,22 +308,63 @@ module dkd_apb_regs (
   );
 
   dkd_debug u_debug (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .boot_run    (boot_run),
-      .rb_valid    (req_valid_reg),
-      .rb_write    (req_write_reg),
-      .rb_addr     (req_addr_reg),
-      .rb_wdata    (req_wdata_reg),
-      .rb_strb     (req_strb_reg),
-      .rb_rdata    (debug_rdata),
-      .rb_err      (debug_err),
-      .ctx_state   (ctx_state),
-      .ctx_pc      (ctx_pc),
-      .dbg_halt_req(dbg_halt_req),
-      .dbg_resume  (dbg_resume),
-      .dbg_pc_we   (dbg_pc_we),
-      .dbg_pc_wdata(dbg_pc_wdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .boot_run      (boot_run),
+      .rb_valid      (req_valid_reg),
+      .rb_apb        (req_apb_reg),
+      .rb_write      (req_write_reg),
+      .rb_addr       (req_addr_reg),
+      .rb_wdata      (req_wdata_reg),
+      .rb_strb       (req_strb_reg),
+      .rb_rdata      (debug_rdata),
+      .rb_err        (debug_err),
+      .rb_long       (debug_long),
+      .long_done     (long_done),
+      .long_rdata    (long_rdata),
+      .long_err      (long_err),
+      .ctx_state     (ctx_state),
+      .ctx_pc        (ctx_pc),
+      .ctx_quiet     (ctx_quiet),
+      .halt_event    (halt_event),
+      .halt_code     (halt_code),
+      .dbg_halt_req  (dbg_halt_req),
+      .dbg_resume    (dbg_resume),
+      .dbg_step      (dbg_step),
+      .dbg_pc_we     (dbg_pc_we),
+      .dbg_pc_wdata  (dbg_pc_wdata),
+      .dbg_cfg_ebreak(dbg_cfg_ebreak),
+      .dbg_cfg_stepie(dbg_cfg_stepie),
+      .bp_addr       (bp_addr),
+      .bp_mask       (bp_mask),
+      .wp_addr       (wp_addr),
+      .wp_mask       (wp_mask),
+      .wp_load       (wp_load),
+      .wp_store      (wp_store),
+      .item_valid    (item_valid),
+      .item_ctx      (item_ctx),
+      .item_sel      (item_sel),
+      .item_write    (item_write),
+      .item_wdata    (item_wdata),
+      .item_rdata    (item_rdata),
+      .item_err      (item_err),
+      .tcm_req       (tcm_req),
+      .tcm_itcm      (tcm_itcm),
+      .tcm_we        (tcm_we),
+      .tcm_addr      (tcm_addr),
+      .tcm_wdata     (tcm_wdata),
+      .tcm_wstrb     (tcm_wstrb),
+      .tcm_gnt       (tcm_gnt),
+      .tcm_rdata     (tcm_rdata),
+      .bus_req       (bus_req),
+      .bus_write     (bus_write),
+      .bus_addr      (bus_addr),
+      .bus_wdata     (bus_wdata),
+      .bus_wstrb     (bus_wstrb),
+      .bus_accept    (bus_accept),
+      .bus_done      (bus_done),
+      .bus_rdata     (bus_rdata),
+      .bus_err       (bus_err)
   );
 
   // responses, every block drives zero when not addressed
@@ -281,8 +372,8 @@ module dkd_apb_regs (
   wire        resp_err = local_err_reg | count_err | intc_err | debug_err;
 
   assign s_apb_pready      = rst_n & apb_done;
-  assign s_apb_prdata      = resp_rdata;
-  assign s_apb_pslverr     = rst_n & apb_done & resp_err;
+  assign s_apb_prdata      = long_done ? long_rdata : resp_rdata;
+  assign s_apb_pslverr     = rst_n & apb_done & (long_done ? long_err : resp_err);
   assign sr_ready          = rst_n;
   assign sr_rvalid         = rst_n & resp_valid_reg & ~resp_apb_reg;
   assign sr_rdata          = resp_rdata;

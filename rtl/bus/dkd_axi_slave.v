@@ -62,7 +62,17 @@ module dkd_axi_slave (
     // read data is taken one cycle after the grant, the checker compares rvalid
     input  wire                    dtcm_dma_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   `DKD_XLEN-1:0] dtcm_dma_rdata
+    input  wire [   `DKD_XLEN-1:0] dtcm_dma_rdata,
+
+    // debug words, ahead of the bursts
+    input  wire                    dbg_req,
+    input  wire                    dbg_itcm,
+    input  wire                    dbg_we,
+    input  wire [`DKD_DTCM_AW-1:2] dbg_addr,
+    input  wire [   `DKD_XLEN-1:0] dbg_wdata,
+    input  wire [             3:0] dbg_wstrb,
+    output wire                    dbg_gnt,
+    output wire [   `DKD_XLEN-1:0] dbg_rdata
 );
 
   localparam integer IdW = `DKD_SAXI_IDW;
@@ -340,34 +350,60 @@ module dkd_axi_slave (
   wire itcm_sel_wr = wr_itcm & (~rd_itcm | itcm_wr_first_reg);
   wire dtcm_sel_wr = wr_dtcm & (~rd_dtcm | dtcm_wr_first_reg);
 
-  assign wr_gnt = (itcm_dma_gnt & itcm_sel_wr) | (dtcm_dma_gnt & dtcm_sel_wr);
-  assign rd_gnt = (itcm_dma_gnt & rd_itcm & ~itcm_sel_wr) | (dtcm_dma_gnt & rd_dtcm & ~dtcm_sel_wr);
+  // debug takes a port only between burst words, because a waiting word must stay on the port
+  reg  itcm_held_reg;
+  reg  dtcm_held_reg;
+
+  wire itcm_dbg = dbg_req & dbg_itcm & ~itcm_held_reg;
+  wire dtcm_dbg = dbg_req & ~dbg_itcm & ~dtcm_held_reg;
+  wire itcm_burst_gnt = itcm_dma_gnt & ~itcm_dbg;
+  wire dtcm_burst_gnt = dtcm_dma_gnt & ~dtcm_dbg;
+
+  assign wr_gnt = (itcm_burst_gnt & itcm_sel_wr) | (dtcm_burst_gnt & dtcm_sel_wr);
+  assign rd_gnt = (itcm_burst_gnt & rd_itcm & ~itcm_sel_wr) | (dtcm_burst_gnt & rd_dtcm & ~dtcm_sel_wr);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       itcm_wr_first_reg <= 1'b0;
       dtcm_wr_first_reg <= 1'b0;
+      itcm_held_reg     <= 1'b0;
+      dtcm_held_reg     <= 1'b0;
     end else begin
-      if (itcm_dma_req) begin
+      itcm_held_reg <= (wr_itcm | rd_itcm) & ~itcm_dbg & ~itcm_dma_gnt;
+      dtcm_held_reg <= (wr_dtcm | rd_dtcm) & ~dtcm_dbg & ~dtcm_dma_gnt;
+      if ((wr_itcm | rd_itcm) & ~itcm_dbg) begin
         itcm_wr_first_reg <= itcm_dma_gnt ? ~itcm_sel_wr : itcm_sel_wr;
       end
-      if (dtcm_dma_req) begin
+      if ((wr_dtcm | rd_dtcm) & ~dtcm_dbg) begin
         dtcm_wr_first_reg <= dtcm_dma_gnt ? ~dtcm_sel_wr : dtcm_sel_wr;
       end
     end
   end
 
-  assign itcm_dma_req   = rst_n & (wr_itcm | rd_itcm);
-  assign itcm_dma_we    = itcm_sel_wr;
-  assign itcm_dma_addr  = itcm_sel_wr ? wr_word_addr[ItcmAw-3:0] : rd_word_addr[ItcmAw-3:0];
-  assign itcm_dma_wdata = wr_word_data;
-  assign itcm_dma_wstrb = wr_word_strb;
+  assign itcm_dma_req = rst_n & (wr_itcm | rd_itcm | itcm_dbg);
+  assign itcm_dma_we = itcm_dbg ? dbg_we : itcm_sel_wr;
+  assign itcm_dma_addr = itcm_dbg ? dbg_addr[ItcmAw-1:2]
+                       : itcm_sel_wr ? wr_word_addr[ItcmAw-3:0] : rd_word_addr[ItcmAw-3:0];
+  assign itcm_dma_wdata = itcm_dbg ? dbg_wdata : wr_word_data;
+  assign itcm_dma_wstrb = itcm_dbg ? dbg_wstrb : wr_word_strb;
 
-  assign dtcm_dma_req   = rst_n & (wr_dtcm | rd_dtcm);
-  assign dtcm_dma_we    = dtcm_sel_wr;
-  assign dtcm_dma_addr  = dtcm_sel_wr ? wr_word_addr : rd_word_addr;
-  assign dtcm_dma_wdata = wr_word_data;
-  assign dtcm_dma_wstrb = wr_word_strb;
+  assign dtcm_dma_req = rst_n & (wr_dtcm | rd_dtcm | dtcm_dbg);
+  assign dtcm_dma_we = dtcm_dbg ? dbg_we : dtcm_sel_wr;
+  assign dtcm_dma_addr = dtcm_dbg ? dbg_addr : dtcm_sel_wr ? wr_word_addr : rd_word_addr;
+  assign dtcm_dma_wdata = dtcm_dbg ? dbg_wdata : wr_word_data;
+  assign dtcm_dma_wstrb = dtcm_dbg ? dbg_wstrb : wr_word_strb;
+
+  // debug read data, one cycle after its grant
+  reg dbg_ret_itcm_reg;
+
+  always @(posedge clk) begin
+    if (dbg_req) begin
+      dbg_ret_itcm_reg <= dbg_itcm;
+    end
+  end
+
+  assign dbg_gnt   = (itcm_dbg & itcm_dma_gnt) | (dtcm_dbg & dtcm_dma_gnt);
+  assign dbg_rdata = dbg_ret_itcm_reg ? itcm_dma_rdata : dtcm_dma_rdata;
 
   // read words return one cycle after the grant
   reg            ret_valid_reg;

@@ -40,7 +40,23 @@ module dkd_csr (
     output wire [`DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level,
     output wire [            `DKD_NCTX-1:0] ctx_irq_en,
     output wire                             csr_primary_we,
-    output wire [           `DKD_CTX_W-1:0] csr_primary_wdata
+    output wire [           `DKD_CTX_W-1:0] csr_primary_wdata,
+
+    // debug access to a halted context
+    input  wire                  dbg_valid,
+    input  wire [`DKD_CTX_W-1:0] dbg_ctx,
+    input  wire [          11:0] dbg_addr,
+    input  wire                  dbg_write,
+    input  wire [ `DKD_XLEN-1:0] dbg_wdata,
+    output reg  [ `DKD_XLEN-1:0] dbg_rdata,
+    output wire                  dbg_illegal,
+
+    // mpu checks, fetch per context and one load/store address
+    input  wire [`DKD_NCTX*(`DKD_XLEN-`DKD_MPU_GRAN)-1:0] mpu_fetch_addr,
+    output wire [                          `DKD_NCTX-1:0] mpu_fetch_fault,
+    input  wire [                          `DKD_MPU_ADDR] mpu_data_addr,
+    output wire [                          `DKD_NCTX-1:0] mpu_load_fault,
+    output wire [                          `DKD_NCTX-1:0] mpu_store_fault
 );
 
   localparam integer NCtx = `DKD_NCTX;
@@ -52,34 +68,58 @@ module dkd_csr (
   localparam integer CodeW = 7;
   localparam integer VecShift = `DKD_VEC_SHIFT;
 
+  localparam [11:0] MpuAddr0 = `DKD_CSR_MPUADDR0;
+  localparam [11:0] MpuCfg0 = `DKD_CSR_MPUCFG0;
+  localparam integer MpuIdxW = `DKD_MPU_IDX_W;
+  localparam integer GranW = XLen - `DKD_MPU_GRAN;
+
+  // csr numbers of the table, and those u mode may read
+  function automatic csr_known;
+    input [11:0] number;
+    begin
+      case (number)
+        `DKD_CSR_MSTATUS, `DKD_CSR_MISA, `DKD_CSR_MIE, `DKD_CSR_MTVEC, `DKD_CSR_MSCRATCH,
+            `DKD_CSR_MEPC, `DKD_CSR_MCAUSE, `DKD_CSR_MTVAL, `DKD_CSR_MIP, `DKD_CSR_MCYCLE,
+            `DKD_CSR_MCYCLEH, `DKD_CSR_MINSTRET, `DKD_CSR_MINSTRETH, `DKD_CSR_MHARTID,
+            `DKD_CSR_PRIO, `DKD_CSR_PRIMARY, `DKD_CSR_LEVEL, `DKD_CSR_TID, `DKD_CSR_CYCLE,
+            `DKD_CSR_CYCLEH, `DKD_CSR_INSTRET, `DKD_CSR_INSTRETH:
+        csr_known = 1'b1;
+        default: csr_known = csr_mpu(number);
+      endcase
+    end
+  endfunction
+
+  function automatic csr_mpu;
+    input [11:0] number;
+    begin
+      csr_mpu = (number[11:MpuIdxW] == MpuAddr0[11:MpuIdxW])
+              | (number[11:MpuIdxW] == MpuCfg0[11:MpuIdxW]);
+    end
+  endfunction
+
+  function automatic csr_read_only;
+    input [11:0] number;
+    begin
+      csr_read_only = (number[11:10] == 2'b11) | (number == `DKD_CSR_MISA) | (number == `DKD_CSR_MIP);
+    end
+  endfunction
+
   // legality of the ex2 access
-  reg known;
-  reg user_ok;
-
-  always @(*) begin
-    known   = 1'b0;
-    user_ok = 1'b0;
-    case (rd_addr)
-      `DKD_CSR_MSTATUS, `DKD_CSR_MISA, `DKD_CSR_MIE, `DKD_CSR_MTVEC, `DKD_CSR_MSCRATCH,
-          `DKD_CSR_MEPC, `DKD_CSR_MCAUSE, `DKD_CSR_MTVAL, `DKD_CSR_MIP, `DKD_CSR_MCYCLE,
-          `DKD_CSR_MCYCLEH, `DKD_CSR_MINSTRET, `DKD_CSR_MINSTRETH, `DKD_CSR_MHARTID,
-          `DKD_CSR_PRIO, `DKD_CSR_PRIMARY, `DKD_CSR_LEVEL, `DKD_CSR_TID: begin
-        known = 1'b1;
-      end
-      `DKD_CSR_CYCLE, `DKD_CSR_CYCLEH, `DKD_CSR_INSTRET, `DKD_CSR_INSTRETH: begin
-        known   = 1'b1;
-        user_ok = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  wire read_only = (rd_addr[11:10] == 2'b11) | (rd_addr == `DKD_CSR_MISA) | (rd_addr == `DKD_CSR_MIP);
+  wire known = csr_known(rd_addr);
+  wire user_ok = (rd_addr == `DKD_CSR_CYCLE) | (rd_addr == `DKD_CSR_CYCLEH)
+               | (rd_addr == `DKD_CSR_INSTRET) | (rd_addr == `DKD_CSR_INSTRETH);
+  wire read_only = csr_read_only(rd_addr);
   wire user_mode = rd_priv != `DKD_PRIV_M;
 
   always @(*) begin
     rd_illegal = ~known | (user_mode & ~user_ok) | (rd_write & read_only);
   end
+
+  // debug writes skip read-only numbers without an error
+  wire dbg_known = csr_known(dbg_addr);
+  wire dbg_we = dbg_valid & dbg_write & dbg_known & ~csr_read_only(dbg_addr);
+
+  assign dbg_illegal = dbg_valid & ~dbg_known;
 
   // per-context registers
   wire [  NCtx*XLen-1:0] status_all;
@@ -94,6 +134,8 @@ module dkd_csr (
   wire [  NCtx*CntW-1:0] instret_all;
   wire [ NCtx*PrioW-1:0] prio_all;
   wire [NCtx*LevelW-1:0] level_all;
+  wire [  NCtx*XLen-1:0] mpu_all;
+  wire [  NCtx*XLen-1:0] mpu_dbg_all;
 
   genvar c;
   generate
@@ -116,18 +158,22 @@ module dkd_csr (
       reg [PrioW-1:0] prio_reg;
       reg [LevelW-1:0] level_reg;
 
-      wire write_here = we & (wctx == c);
+      // a halted context commits nothing, so debug owns its write port
+      wire dbg_here = dbg_we & (dbg_ctx == c);
+      wire write_here = (we & (wctx == c)) | dbg_here;
+      wire [11:0] waddr_ctx = dbg_here ? dbg_addr : waddr;
+      wire [XLen-1:0] wdata_ctx = dbg_here ? dbg_wdata : wdata;
       wire trap_here = trap_valid & (trap_ctx == c);
       wire mret_here = mret_valid & (mret_ctx == c);
       wire trap_irq = trap_cause[XLen-1];
 
       // a csr write commits ahead of a trap or mret of the same cycle
-      wire write_status = write_here & (waddr == `DKD_CSR_MSTATUS);
-      wire write_level = write_here & (waddr == `DKD_CSR_LEVEL);
-      wire status_mie_now = write_status ? wdata[`DKD_MSTATUS_MIE] : status_mie_reg;
-      wire status_mpie_now = write_status ? wdata[`DKD_MSTATUS_MPIE] : status_mpie_reg;
-      wire status_mpp_now = write_status ? (wdata[`DKD_MSTATUS_MPP] == `DKD_PRIV_M) : status_mpp_reg;
-      wire [LevelW-1:0] level_now = write_level ? wdata[LevelW-1:0] : level_reg;
+      wire write_status = write_here & (waddr_ctx == `DKD_CSR_MSTATUS);
+      wire write_level = write_here & (waddr_ctx == `DKD_CSR_LEVEL);
+      wire status_mie_now = write_status ? wdata_ctx[`DKD_MSTATUS_MIE] : status_mie_reg;
+      wire status_mpie_now = write_status ? wdata_ctx[`DKD_MSTATUS_MPIE] : status_mpie_reg;
+      wire status_mpp_now = write_status ? (wdata_ctx[`DKD_MSTATUS_MPP] == `DKD_PRIV_M) : status_mpp_reg;
+      wire [LevelW-1:0] level_now = write_level ? wdata_ctx[LevelW-1:0] : level_reg;
 
       // status, privilege and level
       always @(posedge clk) begin
@@ -172,10 +218,10 @@ module dkd_csr (
           cause_reg <= trap_cause;
           tval_reg  <= trap_tval;
         end else if (write_here) begin
-          case (waddr)
-            `DKD_CSR_MEPC:   mepc_reg <= wdata[XLen-1:4];
-            `DKD_CSR_MCAUSE: cause_reg <= wdata;
-            `DKD_CSR_MTVAL:  tval_reg <= wdata;
+          case (waddr_ctx)
+            `DKD_CSR_MEPC:   mepc_reg <= wdata_ctx[XLen-1:4];
+            `DKD_CSR_MCAUSE: cause_reg <= wdata_ctx;
+            `DKD_CSR_MTVAL:  tval_reg <= wdata_ctx;
             default:         ;
           endcase
         end
@@ -192,18 +238,18 @@ module dkd_csr (
           scratch_reg    <= {XLen{1'b0}};
           prio_reg       <= {PrioW{1'b0}};
         end else if (write_here) begin
-          case (waddr)
+          case (waddr_ctx)
             `DKD_CSR_MIE: begin
-              ie_ext_reg    <= wdata[`DKD_MIE_MEIE];
-              ie_sched_reg  <= wdata[`DKD_MIE_SCHED];
-              ie_buserr_reg <= wdata[`DKD_MIE_BUSERR];
+              ie_ext_reg    <= wdata_ctx[`DKD_MIE_MEIE];
+              ie_sched_reg  <= wdata_ctx[`DKD_MIE_SCHED];
+              ie_buserr_reg <= wdata_ctx[`DKD_MIE_BUSERR];
             end
             `DKD_CSR_MTVEC: begin
-              mtvec_base_reg <= wdata[XLen-1:4];
-              mtvec_mode_reg <= wdata[1:0] == 2'b01;
+              mtvec_base_reg <= wdata_ctx[XLen-1:4];
+              mtvec_mode_reg <= wdata_ctx[1:0] == 2'b01;
             end
-            `DKD_CSR_MSCRATCH: scratch_reg <= wdata;
-            `DKD_CSR_PRIO:     prio_reg <= wdata[PrioW-1:0];
+            `DKD_CSR_MSCRATCH: scratch_reg <= wdata_ctx;
+            `DKD_CSR_PRIO:     prio_reg <= wdata_ctx[PrioW-1:0];
             default:           ;
           endcase
         end
@@ -215,17 +261,17 @@ module dkd_csr (
           cycle_reg   <= {CntW{1'b0}};
           instret_reg <= {CntW{1'b0}};
         end else begin
-          if (write_here & (waddr == `DKD_CSR_MCYCLE)) begin
-            cycle_reg[XLen-1:0] <= wdata;
-          end else if (write_here & (waddr == `DKD_CSR_MCYCLEH)) begin
-            cycle_reg[CntW-1:XLen] <= wdata;
+          if (write_here & (waddr_ctx == `DKD_CSR_MCYCLE)) begin
+            cycle_reg[XLen-1:0] <= wdata_ctx;
+          end else if (write_here & (waddr_ctx == `DKD_CSR_MCYCLEH)) begin
+            cycle_reg[CntW-1:XLen] <= wdata_ctx;
           end else begin
             cycle_reg <= cycle_reg + {{(CntW - 1) {1'b0}}, 1'b1};
           end
-          if (write_here & (waddr == `DKD_CSR_MINSTRET)) begin
-            instret_reg[XLen-1:0] <= wdata;
-          end else if (write_here & (waddr == `DKD_CSR_MINSTRETH)) begin
-            instret_reg[CntW-1:XLen] <= wdata;
+          if (write_here & (waddr_ctx == `DKD_CSR_MINSTRET)) begin
+            instret_reg[XLen-1:0] <= wdata_ctx;
+          end else if (write_here & (waddr_ctx == `DKD_CSR_MINSTRETH)) begin
+            instret_reg[CntW-1:XLen] <= wdata_ctx;
           end else if (cnt_retire_pkt[c]) begin
             instret_reg <= instret_reg + {{(CntW - 1) {1'b0}}, 1'b1};
           end
@@ -278,6 +324,35 @@ module dkd_csr (
       // the trap unit applies mie and mstatus itself, so the controller presents every request
       // and mip shows it whatever the enables
       assign ctx_irq_en[c] = 1'b1;
+
+      // protection regions
+      wire [MpuIdxW:0] mpu_windex = {
+        waddr_ctx[11:MpuIdxW] == MpuCfg0[11:MpuIdxW], waddr_ctx[MpuIdxW-1:0]
+      };
+      wire [MpuIdxW:0] mpu_rindex = {
+        rd_addr[11:MpuIdxW] == MpuCfg0[11:MpuIdxW], rd_addr[MpuIdxW-1:0]
+      };
+      wire [MpuIdxW:0] mpu_dindex = {
+        dbg_addr[11:MpuIdxW] == MpuCfg0[11:MpuIdxW], dbg_addr[MpuIdxW-1:0]
+      };
+
+      dkd_mpu u_mpu (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .m_mode     (m_mode_reg),
+          .we         (write_here & csr_mpu(waddr_ctx)),
+          .windex     (mpu_windex),
+          .wdata      (wdata_ctx),
+          .rindex     (mpu_rindex),
+          .rdata      (mpu_all[c*XLen+:XLen]),
+          .dbg_rindex (mpu_dindex),
+          .dbg_rdata  (mpu_dbg_all[c*XLen+:XLen]),
+          .fetch_addr (mpu_fetch_addr[c*GranW+:GranW]),
+          .fetch_fault(mpu_fetch_fault[c]),
+          .data_addr  (mpu_data_addr),
+          .load_fault (mpu_load_fault[c]),
+          .store_fault(mpu_store_fault[c])
+      );
     end
   endgenerate
 
@@ -305,7 +380,35 @@ module dkd_csr (
       `DKD_CSR_PRIMARY: rd_data = {{(XLen - `DKD_CTX_W) {1'b0}}, primary_ctx};
       `DKD_CSR_LEVEL: rd_data = {{(XLen - LevelW) {1'b0}}, level_all[rd_ctx*LevelW+:LevelW]};
       `DKD_CSR_TID: rd_data = {{(XLen - TidW) {1'b0}}, ctx_tid[rd_ctx*TidW+:TidW]};
-      default: rd_data = {XLen{1'b0}};
+      default: rd_data = csr_mpu(rd_addr) ? mpu_all[rd_ctx*XLen+:XLen] : {XLen{1'b0}};
+    endcase
+  end
+
+  // debug read
+  wire [CntW-1:0] dbg_cycle = cycle_all[dbg_ctx*CntW+:CntW];
+  wire [CntW-1:0] dbg_instret = instret_all[dbg_ctx*CntW+:CntW];
+
+  always @(*) begin
+    case (dbg_addr)
+      `DKD_CSR_MSTATUS: dbg_rdata = status_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MISA: dbg_rdata = `DKD_MISA_VALUE;
+      `DKD_CSR_MIE: dbg_rdata = mie_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MTVEC: dbg_rdata = mtvec_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MSCRATCH: dbg_rdata = scratch_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MEPC: dbg_rdata = mepc_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MCAUSE: dbg_rdata = cause_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MTVAL: dbg_rdata = tval_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MIP: dbg_rdata = mip_all[dbg_ctx*XLen+:XLen];
+      `DKD_CSR_MCYCLE, `DKD_CSR_CYCLE: dbg_rdata = dbg_cycle[XLen-1:0];
+      `DKD_CSR_MCYCLEH, `DKD_CSR_CYCLEH: dbg_rdata = dbg_cycle[CntW-1:XLen];
+      `DKD_CSR_MINSTRET, `DKD_CSR_INSTRET: dbg_rdata = dbg_instret[XLen-1:0];
+      `DKD_CSR_MINSTRETH, `DKD_CSR_INSTRETH: dbg_rdata = dbg_instret[CntW-1:XLen];
+      `DKD_CSR_MHARTID: dbg_rdata = {{(XLen - `DKD_CTX_W) {1'b0}}, dbg_ctx};
+      `DKD_CSR_PRIO: dbg_rdata = {{(XLen - PrioW) {1'b0}}, prio_all[dbg_ctx*PrioW+:PrioW]};
+      `DKD_CSR_PRIMARY: dbg_rdata = {{(XLen - `DKD_CTX_W) {1'b0}}, primary_ctx};
+      `DKD_CSR_LEVEL: dbg_rdata = {{(XLen - LevelW) {1'b0}}, level_all[dbg_ctx*LevelW+:LevelW]};
+      `DKD_CSR_TID: dbg_rdata = {{(XLen - TidW) {1'b0}}, ctx_tid[dbg_ctx*TidW+:TidW]};
+      default: dbg_rdata = csr_mpu(dbg_addr) ? mpu_dbg_all[dbg_ctx*XLen+:XLen] : {XLen{1'b0}};
     endcase
   end
 
@@ -319,7 +422,9 @@ module dkd_csr (
   assign vector = (vec_mode & trap_cause[XLen-1]) ? (vec_base + vec_offset) : vec_base;
 
   // primary select write to the scheduler
-  assign csr_primary_we = we & (waddr == `DKD_CSR_PRIMARY);
-  assign csr_primary_wdata = wdata[`DKD_CTX_W-1:0];
+  wire commit_primary = we & (waddr == `DKD_CSR_PRIMARY);
+
+  assign csr_primary_we = commit_primary | (dbg_we & (dbg_addr == `DKD_CSR_PRIMARY));
+  assign csr_primary_wdata = commit_primary ? wdata[`DKD_CTX_W-1:0] : dbg_wdata[`DKD_CTX_W-1:0];
 
 endmodule

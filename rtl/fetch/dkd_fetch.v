@@ -46,7 +46,11 @@ module dkd_fetch (
     input  wire [            31:0] itcm_dma_wdata,
     input  wire [             3:0] itcm_dma_wstrb,
     output wire                    itcm_dma_rvalid,
-    output wire [            31:0] itcm_dma_rdata
+    output wire [            31:0] itcm_dma_rdata,
+
+    // mpu execute check of each context's packet in f2
+    output wire [`DKD_NCTX*(`DKD_XLEN-`DKD_MPU_GRAN)-1:0] mpu_fetch_addr,
+    input  wire [                          `DKD_NCTX-1:0] mpu_fetch_fault
 );
 
   localparam integer C = `DKD_NCTX;
@@ -95,6 +99,8 @@ module dkd_fetch (
   wire p_ras_pop;
   wire [PktAw-1:0] p_ras_push_addr;
   wire p_f2_busy;
+  wire [PktAw-1:0] p_f2_addr;
+  wire [PktAw-1:0] s_f2_addr;
   wire [`DKD_CTX_W-1:0] p_f2_ctx;
   wire p_pb_busy;
   wire [`DKD_CTX_W-1:0] p_pb_ctx;
@@ -296,6 +302,15 @@ module dkd_fetch (
   );
 
   // fetch ports
+  // a port serves one context in f2, and the two ports never serve the same one
+  genvar mpu_ctx;
+  generate
+    for (mpu_ctx = 0; mpu_ctx < C; mpu_ctx = mpu_ctx + 1) begin : g_mpu
+      wire on_p = p_f2_busy & (p_f2_ctx == mpu_ctx);
+      assign mpu_fetch_addr[mpu_ctx*(PktAw-1)+:PktAw-1] = on_p ? p_f2_addr[PktAw-1:1] : s_f2_addr[PktAw-1:1];
+    end
+  endgenerate
+
   dkd_fetch_port #(
       .HALF     (0),
       .PKT_AW   (PktAw),
@@ -320,6 +335,8 @@ module dkd_fetch (
       .f1_ras_pop      (p_ras_pop),
       .f1_ras_push_addr(p_ras_push_addr),
       .f2_rdata        (p_rdata),
+      .f2_mpu_fault    (mpu_fetch_fault[p_f2_ctx]),
+      .f2_addr         (p_f2_addr),
       .kill_young      (kill_young),
       .kill_all        (fe_redirect_valid),
       .upd_valid       (bp_upd_valid & ~upd_half),
@@ -366,6 +383,8 @@ module dkd_fetch (
       .f1_ras_pop      (s_ras_pop),
       .f1_ras_push_addr(s_ras_push_addr),
       .f2_rdata        (s_rdata),
+      .f2_mpu_fault    (mpu_fetch_fault[s_f2_ctx]),
+      .f2_addr         (s_f2_addr),
       .kill_young      (kill_young),
       .kill_all        (fe_redirect_valid),
       .upd_valid       (bp_upd_valid & upd_half),

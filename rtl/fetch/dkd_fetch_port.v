@@ -29,8 +29,10 @@ module dkd_fetch_port #(
     output wire                  f1_ras_pop,
     output wire [    PKT_AW-1:0] f1_ras_push_addr,
 
-    // f2 data from the i-tcm
-    input wire [4*33-1:0] f2_rdata,
+    // f2 data from the i-tcm and the mpu execute check of the f2 packet
+    input  wire [  4*33-1:0] f2_rdata,
+    input  wire              f2_mpu_fault,
+    output wire [PKT_AW-1:0] f2_addr,
 
     // kills per context
     input wire [`DKD_NCTX-1:0] kill_young,
@@ -193,7 +195,7 @@ module dkd_fetch_port #(
     if (f2_valid_reg) begin
       pb_ctx_reg <= f2_ctx_reg;
       pb_addr_reg <= f2_addr_reg;
-      pb_fault_reg <= f2_fault_reg;
+      pb_fault_reg <= f2_fault_reg | f2_mpu_fault;
       pb_taken_reg <= f2_taken_reg;
       pb_pred_addr_reg <= f2_pred_addr_reg;
       pb_info_reg <= f2_info_reg;
@@ -234,6 +236,7 @@ module dkd_fetch_port #(
   assign pb_fix_hist = pb_info_reg[InfoHistLsb+:HIST_W];
   assign pb_fix_ptr = pb_info_reg[InfoPtrLsb+:PTR_W];
 
+  assign f2_addr = f2_addr_reg;
   assign f2_busy = f2_valid_reg;
   assign f2_ctx = f2_ctx_reg;
   assign pb_busy = pb_valid_reg;

@@ -95,6 +95,7 @@
 `define DKD_F7_DINVALALL 7'd5
 `define DKD_F7_DFLUSHALL 7'd6
 `define DKD_F7_IINVALALL 7'd8
+`define DKD_CMO_ALL_FIRST 5'd4
 
 // functional units
 `define DKD_FU_W 4
@@ -238,6 +239,8 @@
 `define DKD_EXC_STORE_FAULT 32'd7
 `define DKD_EXC_ECALL_U 32'd8
 `define DKD_EXC_ECALL_M 32'd11
+// watchpoint hit, turned into a debug halt at wb and never written to mcause
+`define DKD_EXC_DBG_WATCH 32'd24
 `define DKD_IRQ_FLAG 32'h8000_0000
 `define DKD_IRQ_SRC_BASE 16
 `define DKD_IRQ_CODE_SCHED 80

@@ -18,6 +18,17 @@ module dkd_lsu (
     input wire [          31:0] ls_wdata,
     input wire                  ls_primary,
 
+    // protection and watchpoints of the ex1 access
+    output wire [                      31:0] ls_ex1_addr,
+    input  wire [             `DKD_NCTX-1:0] mpu_load_fault,
+    input  wire [             `DKD_NCTX-1:0] mpu_store_fault,
+    input  wire [       `DKD_DBG_NWP*30-1:0] wp_addr,
+    input  wire [`DKD_DBG_NWP*`DKD_NCTX-1:0] wp_mask,
+    input  wire [          `DKD_DBG_NWP-1:0] wp_load,
+    input  wire [          `DKD_DBG_NWP-1:0] wp_store,
+    input  wire [             `DKD_NCTX-1:0] trig_skip,
+    input  wire [  `DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq,
+
     // ex2 response
     output wire                    ls_ex2_valid,
     output wire                    ls_ex2_done,
@@ -222,6 +233,26 @@ module dkd_lsu (
   wire [31:0] ex1_lanes = (ex1_size == SizeWord) ? ls_wdata :
                           (ex1_size == SizeHalf) ? {2{ls_wdata[15:0]}} : {4{ls_wdata[7:0]}};
 
+  // mpu, cache maintenance by address counts as a store
+  wire ex1_store_side = ls_cmo ? (ls_op < `DKD_CMO_ALL_FIRST) :
+      ((ls_op == `DKD_LSU_SB) | (ls_op == `DKD_LSU_SH) | (ls_op == `DKD_LSU_SW) | ex1_sc);
+  wire ex1_mpu_fault = (ex1_load & mpu_load_fault[ls_ctx]) | (ex1_store_side & mpu_store_fault[ls_ctx]);
+
+  // watchpoints on the data word, never on the first packet after a resume or step
+  wire ex1_skip = trig_skip[ls_ctx] & (trig_skip_seq[ls_ctx*SeqW+:SeqW] == ls_seq);
+  reg ex1_watch;
+  integer w;
+
+  always @* begin
+    ex1_watch = 1'b0;
+    for (w = 0; w < `DKD_DBG_NWP; w = w + 1) begin
+      if (wp_mask[w*Ctx+ls_ctx] && (wp_addr[w*30+:30] == ex1_addr[31:2])
+          && ((ex1_load && wp_load[w]) || (ex1_store_side && !ls_cmo && wp_store[w]))) begin
+        ex1_watch = !ex1_skip;
+      end
+    end
+  end
+
   wire ex1_kill = fl_kill_all[ls_ctx] | (fl_kill_young[ls_ctx] & younger(
       ls_seq, fl_seq[ls_ctx*SeqW+:SeqW]
   ));
@@ -243,6 +274,8 @@ module dkd_lsu (
   reg [3:0] ex2_strb_reg;
   reg [31:0] ex2_lanes_reg;
   reg ex2_gnt_reg;
+  reg ex2_mpu_reg;
+  reg ex2_watch_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -264,6 +297,8 @@ module dkd_lsu (
     ex2_strb_reg <= ex1_strb;
     ex2_lanes_reg <= ex1_lanes;
     ex2_gnt_reg <= ld_gnt;
+    ex2_mpu_reg <= ex1_mpu_fault;
+    ex2_watch_reg <= ex1_watch;
   end
 
   // ex2 decode
@@ -279,9 +314,12 @@ module dkd_lsu (
   wire ex2_in_tcm = (ex2_region_reg == RegionTcm);
   wire ex2_io = ex2_region_reg[1];
   wire ex2_bad_region = (ex2_region_reg == RegionFault) | ((ex2_lr | ex2_sc) & ~ex2_in_tcm);
-  wire ex2_fault = ex2_valid_reg & ex2_access & (ex2_misalign_reg | ex2_bad_region);
+  // a watchpoint comes first, then misalignment, then the access faults
+  wire ex2_cmo_addr = ex2_cmo_reg & (ex2_op_reg < `DKD_CMO_ALL_FIRST);
+  wire ex2_fault = ex2_valid_reg & ((ex2_access & (ex2_misalign_reg | ex2_bad_region | ex2_mpu_reg |
+                                                   ex2_watch_reg)) | (ex2_cmo_addr & ex2_mpu_reg));
   wire ex2_load_side = ex2_load;
-  wire [CauseW-1:0] ex2_cause =
+  wire [CauseW-1:0] ex2_cause = ex2_watch_reg ? `DKD_EXC_DBG_WATCH :
       ex2_misalign_reg ? (ex2_load_side ? `DKD_EXC_LOAD_MISALIGN : `DKD_EXC_STORE_MISALIGN) :
                          (ex2_load_side ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT);
 
@@ -316,6 +354,7 @@ module dkd_lsu (
       .data  (ex2_load_data)
   );
 
+  assign ls_ex1_addr  = ex1_addr;
   assign ls_ex2_valid = ex2_valid_reg;
   assign ls_ex2_done  = ex2_load_done | ex2_store_done | (ex2_valid_reg & ex2_cmo_reg);
   assign ls_ex2_wait  = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait;
@@ -538,7 +577,7 @@ module dkd_lsu (
 
   wire dma_write = dtcm_dma_gnt & dtcm_dma_we;
   wire [GranW-1:0] dma_gran = dtcm_dma_addr[TcmAw-1:4];
-  wire ex1_lr_read = ld_gnt & ex1_lr;
+  wire ex1_lr_read = ld_gnt & ex1_lr & ~ex1_mpu_fault & ~ex1_watch;
 
   always @* begin
     for (i = 0; i < Ctx; i = i + 1) begin

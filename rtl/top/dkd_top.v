@@ -250,6 +250,44 @@ module dkd_top (
   wire [                      `DKD_NCTX-1:0] dbg_resume;
   wire [                      `DKD_NCTX-1:0] dbg_pc_we;
   wire [                               31:0] dbg_pc_wdata;
+  wire [                      `DKD_NCTX-1:0] dbg_step;
+  wire [                      `DKD_NCTX-1:0] dbg_cfg_ebreak;
+  wire [                      `DKD_NCTX-1:0] dbg_cfg_stepie;
+  wire [                      `DKD_NCTX-1:0] ctx_quiet;
+  wire [                      `DKD_NCTX-1:0] halt_event;
+  wire [                    `DKD_NCTX*3-1:0] halt_code;
+
+  // debug triggers and accesses
+  wire [                `DKD_DBG_NBP*28-1:0] bp_addr;
+  wire [         `DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask;
+  wire [                `DKD_DBG_NWP*30-1:0] wp_addr;
+  wire [         `DKD_DBG_NWP*`DKD_NCTX-1:0] wp_mask;
+  wire [                   `DKD_DBG_NWP-1:0] wp_load;
+  wire [                   `DKD_DBG_NWP-1:0] wp_store;
+  wire                                       item_valid;
+  wire [                     `DKD_CTX_W-1:0] item_ctx;
+  wire [                               15:0] item_sel;
+  wire                                       item_write;
+  wire [                               31:0] item_wdata;
+  wire [                               31:0] item_rdata;
+  wire                                       item_err;
+  wire                                       dbg_tcm_req;
+  wire                                       dbg_tcm_itcm;
+  wire                                       dbg_tcm_we;
+  wire [                   `DKD_DTCM_AW-1:2] dbg_tcm_addr;
+  wire [                               31:0] dbg_tcm_wdata;
+  wire [                                3:0] dbg_tcm_wstrb;
+  wire                                       dbg_tcm_gnt;
+  wire [                               31:0] dbg_tcm_rdata;
+  wire                                       dbg_bus_req;
+  wire                                       dbg_bus_write;
+  wire [                               31:0] dbg_bus_addr;
+  wire [                               31:0] dbg_bus_wdata;
+  wire [                                3:0] dbg_bus_wstrb;
+  wire                                       dbg_bus_accept;
+  wire                                       dbg_bus_done;
+  wire [                               31:0] dbg_bus_rdata;
+  wire                                       dbg_bus_err;
 
   // counter events
   wire [                     `DKD_NSLOT-1:0] cnt_issue;
@@ -575,10 +613,46 @@ module dkd_top (
       .irq_code         (irq_code),
       .irq_prio         (irq_prio),
       .irq_pending_any  (irq_pending_any),
+      .ctx_quiet        (ctx_quiet),
+      .halt_event       (halt_event),
+      .halt_code        (halt_code),
       .dbg_halt_req     (dbg_halt_req),
       .dbg_resume       (dbg_resume),
+      .dbg_step         (dbg_step),
       .dbg_pc_we        (dbg_pc_we),
-      .dbg_pc_wdata     (dbg_pc_wdata)
+      .dbg_pc_wdata     (dbg_pc_wdata),
+      .dbg_cfg_ebreak   (dbg_cfg_ebreak),
+      .dbg_cfg_stepie   (dbg_cfg_stepie),
+      .bp_addr          (bp_addr),
+      .bp_mask          (bp_mask),
+      .wp_addr          (wp_addr),
+      .wp_mask          (wp_mask),
+      .wp_load          (wp_load),
+      .wp_store         (wp_store),
+      .item_valid       (item_valid),
+      .item_ctx         (item_ctx),
+      .item_sel         (item_sel),
+      .item_write       (item_write),
+      .item_wdata       (item_wdata),
+      .item_rdata       (item_rdata),
+      .item_err         (item_err),
+      .tcm_req          (dbg_tcm_req),
+      .tcm_itcm         (dbg_tcm_itcm),
+      .tcm_we           (dbg_tcm_we),
+      .tcm_addr         (dbg_tcm_addr),
+      .tcm_wdata        (dbg_tcm_wdata),
+      .tcm_wstrb        (dbg_tcm_wstrb),
+      .tcm_gnt          (dbg_tcm_gnt),
+      .tcm_rdata        (dbg_tcm_rdata),
+      .bus_req          (dbg_bus_req),
+      .bus_write        (dbg_bus_write),
+      .bus_addr         (dbg_bus_addr),
+      .bus_wdata        (dbg_bus_wdata),
+      .bus_wstrb        (dbg_bus_wstrb),
+      .bus_accept       (dbg_bus_accept),
+      .bus_done         (dbg_bus_done),
+      .bus_rdata        (dbg_bus_rdata),
+      .bus_err          (dbg_bus_err)
   );
 
   dkd_axi_master u_axi_master (
@@ -660,6 +734,14 @@ module dkd_top (
       .dtcm_dma_wstrb (dtcm_dma_wstrb),
       .dtcm_dma_rvalid(dtcm_dma_rvalid),
       .dtcm_dma_rdata (dtcm_dma_rdata),
+      .dbg_req        (dbg_tcm_req),
+      .dbg_itcm       (dbg_tcm_itcm),
+      .dbg_we         (dbg_tcm_we),
+      .dbg_addr       (dbg_tcm_addr),
+      .dbg_wdata      (dbg_tcm_wdata),
+      .dbg_wstrb      (dbg_tcm_wstrb),
+      .dbg_gnt        (dbg_tcm_gnt),
+      .dbg_rdata      (dbg_tcm_rdata),
       .s_axi_awid     (s_axi_awid),
       .s_axi_awaddr   (s_axi_awaddr),
       .s_axi_awlen    (s_axi_awlen),

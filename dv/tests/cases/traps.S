@@ -159,9 +159,9 @@ illegal_thread_join:
 illegal_thread_exit:
   pkt nop, nop, nop, "texit"
   expect_trap CAUSE_ILLEGAL, illegal_thread_exit, 0
-illegal_csr_mpu:
-  pkt nop, nop, nop, "csrr a0, 0x7D0"
-  expect_trap CAUSE_ILLEGAL, illegal_csr_mpu, 0
+illegal_csr_unknown:
+  pkt nop, nop, nop, "csrr a0, 0x7F0"
+  expect_trap CAUSE_ILLEGAL, illegal_csr_unknown, 0
 illegal_csr_write_ro:
   pkt nop, nop, nop, "csrw misa, s1"
   expect_trap CAUSE_ILLEGAL, illegal_csr_write_ro, 0

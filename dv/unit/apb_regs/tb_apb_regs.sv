@@ -52,6 +52,42 @@ module tb_apb_regs;
   logic [NumCtx-1:0] dbg_resume;
   logic [NumCtx-1:0] dbg_pc_we;
   logic [31:0] dbg_pc_wdata;
+  logic [NumCtx-1:0] ctx_quiet = '1;
+  logic [NumCtx-1:0] halt_event = '0;
+  logic [NumCtx*3-1:0] halt_code = '0;
+  logic [NumCtx-1:0] dbg_step;
+  logic [NumCtx-1:0] dbg_cfg_ebreak;
+  logic [NumCtx-1:0] dbg_cfg_stepie;
+  logic [4*28-1:0] bp_addr;
+  logic [4*NumCtx-1:0] bp_mask;
+  logic [2*30-1:0] wp_addr;
+  logic [2*NumCtx-1:0] wp_mask;
+  logic [1:0] wp_load;
+  logic [1:0] wp_store;
+  logic item_valid;
+  logic [1:0] item_ctx;
+  logic [15:0] item_sel;
+  logic item_write;
+  logic [31:0] item_wdata;
+  logic [31:0] item_rdata;
+  logic item_err;
+  logic tcm_req;
+  logic tcm_itcm;
+  logic tcm_we;
+  logic [16:2] tcm_addr;
+  logic [31:0] tcm_wdata;
+  logic [3:0] tcm_wstrb;
+  logic tcm_gnt;
+  logic [31:0] tcm_rdata;
+  logic bus_req;
+  logic bus_write;
+  logic [31:0] bus_addr;
+  logic [31:0] bus_wdata;
+  logic [3:0] bus_wstrb;
+  logic bus_accept;
+  logic bus_done;
+  logic [31:0] bus_rdata;
+  logic bus_err;
 
   dkd_apb_regs dut (
       .clk              (clk),
@@ -98,10 +134,46 @@ module tb_apb_regs;
       .irq_code         (irq_code),
       .irq_prio         (irq_prio),
       .irq_pending_any  (irq_pending_any),
+      .ctx_quiet        (ctx_quiet),
+      .halt_event       (halt_event),
+      .halt_code        (halt_code),
       .dbg_halt_req     (dbg_halt_req),
       .dbg_resume       (dbg_resume),
+      .dbg_step         (dbg_step),
       .dbg_pc_we        (dbg_pc_we),
-      .dbg_pc_wdata     (dbg_pc_wdata)
+      .dbg_pc_wdata     (dbg_pc_wdata),
+      .dbg_cfg_ebreak   (dbg_cfg_ebreak),
+      .dbg_cfg_stepie   (dbg_cfg_stepie),
+      .bp_addr          (bp_addr),
+      .bp_mask          (bp_mask),
+      .wp_addr          (wp_addr),
+      .wp_mask          (wp_mask),
+      .wp_load          (wp_load),
+      .wp_store         (wp_store),
+      .item_valid       (item_valid),
+      .item_ctx         (item_ctx),
+      .item_sel         (item_sel),
+      .item_write       (item_write),
+      .item_wdata       (item_wdata),
+      .item_rdata       (item_rdata),
+      .item_err         (item_err),
+      .tcm_req          (tcm_req),
+      .tcm_itcm         (tcm_itcm),
+      .tcm_we           (tcm_we),
+      .tcm_addr         (tcm_addr),
+      .tcm_wdata        (tcm_wdata),
+      .tcm_wstrb        (tcm_wstrb),
+      .tcm_gnt          (tcm_gnt),
+      .tcm_rdata        (tcm_rdata),
+      .bus_req          (bus_req),
+      .bus_write        (bus_write),
+      .bus_addr         (bus_addr),
+      .bus_wdata        (bus_wdata),
+      .bus_wstrb        (bus_wstrb),
+      .bus_accept       (bus_accept),
+      .bus_done         (bus_done),
+      .bus_rdata        (bus_rdata),
+      .bus_err          (bus_err)
   );
 
   always #5 clk = ~clk;
@@ -167,6 +239,99 @@ module tb_apb_regs;
     @(negedge clk);
     poke[c] = 1'b0;
   endtask
+
+  // register items of the halted contexts: x0 to x31, four accumulators, two csrs
+  logic [31:0] items[NumCtx][int];
+  int n_item_writes = 0;
+
+  function automatic bit item_exists(logic [15:0] sel);
+    return sel < 16'h28 || sel == 16'h1340 || sel == 16'h1F14;
+  endfunction
+
+  function automatic logic [31:0] item_value(int c, logic [15:0] sel);
+    if (sel == 16'h0) return 32'h0;
+    if (items[c].exists(int'(sel))) return items[c][int'(sel)];
+    return 32'h0;
+  endfunction
+
+  assign item_err = item_valid && !item_exists(item_sel);
+  assign item_rdata = item_valid ? item_value(int'(item_ctx), item_sel) : 32'h0;
+
+  always @(posedge clk) begin
+    if (item_valid && state[item_ctx] != `DKD_CST_HALT) begin
+      $fatal(1, "item access to context %0d that is not halted", item_ctx);
+    end
+    if (item_write) begin
+      if (!item_exists(item_sel)) $fatal(1, "write of item %h that does not exist", item_sel);
+      if (item_sel != 16'h0 && item_sel != 16'h1F14) items[item_ctx][int'(item_sel)] <= item_wdata;
+      n_item_writes++;
+    end
+  end
+
+  // tcm words granted after a random wait, read data one cycle after the grant
+  logic [31:0] tcm_mem[2][int];
+  logic tcm_read_reg = 1'b0;
+  logic [31:0] tcm_word_reg;
+  int tcm_wait = 0;
+
+  assign tcm_gnt = tcm_req && tcm_wait == 0;
+  assign tcm_rdata = tcm_read_reg ? tcm_word_reg : 32'hDEAD_BEEF;
+
+  always @(posedge clk) begin
+    tcm_read_reg <= tcm_gnt && !tcm_we;
+    if (tcm_req && tcm_wait > 0) tcm_wait <= tcm_wait - 1;
+    else if (!tcm_req) tcm_wait <= $urandom_range(4);
+    if (tcm_gnt) begin
+      automatic int bank = tcm_itcm ? 1 : 0;
+      automatic int word = int'(tcm_addr);
+      automatic logic [31:0] old = tcm_mem[bank].exists(word) ? tcm_mem[bank][word] : 32'h0;
+      if (tcm_we) begin
+        for (int b = 0; b < 4; b++) if (tcm_wstrb[b]) old[b*8+:8] = tcm_wdata[b*8+:8];
+        tcm_mem[bank][word] = old;
+      end else begin
+        tcm_word_reg <= old;
+      end
+    end
+  end
+
+  // bus words: accepted and answered after random waits, errors at 0x7fffe000
+  logic [31:0] bus_mem[int];
+  int bus_accept_wait = 0;
+  int bus_done_wait = -1;
+  logic bus_busy = 1'b0;
+  logic [31:0] bus_word_reg;
+  logic bus_err_reg;
+
+  assign bus_accept = bus_req && !bus_busy && bus_accept_wait == 0;
+  assign bus_done = bus_busy && bus_done_wait == 0;
+  assign bus_rdata = bus_done ? bus_word_reg : 32'h0;
+  assign bus_err = bus_done && bus_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_busy <= 1'b0;
+      bus_accept_wait <= 0;
+    end else begin
+      if (bus_req && !bus_busy && bus_accept_wait > 0) bus_accept_wait <= bus_accept_wait - 1;
+      if (bus_accept) begin
+        automatic int word = int'(bus_addr[31:2]);
+        automatic logic [31:0] old = bus_mem.exists(word) ? bus_mem[word] : 32'h0;
+        bus_busy <= 1'b1;
+        bus_done_wait <= $urandom_range(6);
+        bus_err_reg <= bus_addr[31:12] == 20'h7FFFE;
+        if (bus_write) begin
+          for (int b = 0; b < 4; b++) if (bus_wstrb[b]) old[b*8+:8] = bus_wdata[b*8+:8];
+          if (bus_addr[31:12] != 20'h7FFFE) bus_mem[word] = old;
+        end
+        bus_word_reg <= old;
+      end else if (bus_busy && bus_done_wait > 0) begin
+        bus_done_wait <= bus_done_wait - 1;
+      end else if (bus_done) begin
+        bus_busy <= 1'b0;
+        bus_accept_wait <= $urandom_range(3);
+      end
+    end
+  end
 
   // apb master, random idle cycles, waits in the access phase for pready
   int apb_waits = 0;
@@ -248,8 +413,8 @@ module tb_apb_regs;
       16'h0FFC,
       16'h1128,
       16'h1200,
-      16'h2018,
-      16'h2400,
+      16'h201C,
+      16'h2448,
       16'h3000,
       16'h8000,
       16'hFFFC
@@ -359,7 +524,7 @@ module tb_apb_regs;
     repeat (3) @(negedge clk);
     if (state[0] != `DKD_CST_RUN) $fatal(1, "resume did not reach the scheduler");
     expect_read(1'b0, dbg(0, `DKD_SR_DBG_STATUS), 32'h10);
-    expect_read(1'b0, dbg(0, `DKD_SR_DBG_CAUSE), 32'h0);
+    expect_read(1'b0, dbg(0, `DKD_SR_DBG_CAUSE), 32'h2);
     expect_write(1'b0, dbg(0, `DKD_SR_DBG_PC), 32'h0000_9990, 4'hF, 1'b0);
     repeat (3) @(negedge clk);
     if (pc[0] != 32'h00BB_4560) $fatal(1, "pc written while running");
@@ -374,7 +539,7 @@ module tb_apb_regs;
       expect_read(1'b0, dbg(c, `DKD_SR_DBG_CAUSE), 32'h1);
       expect_read(1'b0, dbg(c, `DKD_SR_DBG_CTRL), 32'h0);
       expect_read(1'b1, dbg(c, `DKD_SR_DBG_SEL), 32'h0);
-      expect_write(1'b1, dbg(c, `DKD_SR_DBG_DATA), 32'h1234, 4'hF, 1'b0);
+      expect_write(1'b1, dbg(c, `DKD_SR_DBG_DATA), 32'h1234, 4'hF, 1'b1);
       expect_write(1'b1, dbg(c, `DKD_SR_DBG_STATUS), 32'h0, 4'hF, 1'b1);
       expect_write(1'b1, dbg(c, `DKD_SR_DBG_CAUSE), 32'h0, 4'hF, 1'b1);
       expect_write(1'b0, dbg(c, `DKD_SR_DBG_CTRL), 32'h2, 4'h1, 1'b0);
@@ -390,8 +555,115 @@ module tb_apb_regs;
     @(negedge clk);
     if (dbg_halt_req[2]) $fatal(1, "halt request not withdrawn");
     force_no_halt = 1'b0;
-    expect_read(1'b0, dbg(4, `DKD_SR_DBG_STATUS), 32'h0, 1'b1);
-    expect_read(1'b0, dbg(1, 8'h18), 32'h0, 1'b1);
+    expect_read(1'b0, dbg(5, `DKD_SR_DBG_STATUS), 32'h0, 1'b1);
+    expect_read(1'b0, dbg(1, 8'h1C), 32'h0, 1'b1);
+
+    // register items of a halted and quiet context, from apb only
+    set_state(1, `DKD_CST_HALT);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_0005, 4'hF, 1'b0);
+    expect_read(1'b1, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_0005);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'hCAFE_F00D, 4'hF, 1'b0);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'hCAFE_F00D);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0000_AB00, 4'b0010, 1'b0);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'hCAFE_AB0D);
+    if (items[1][5] !== 32'hCAFE_AB0D) $fatal(1, "item write did not reach x5");
+    expect_read(1'b1, dbg(1, `DKD_SR_DBG_DATA), 32'h0, 1'b1);
+    expect_write(1'b1, dbg(1, `DKD_SR_DBG_DATA), 32'h0, 4'hF, 1'b1);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_0000, 4'hF, 1'b0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0000_0055, 4'hF, 1'b0);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_0030, 4'hF, 1'b0);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0, 1'b1);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0, 4'hF, 1'b1);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_1F14, 4'hF, 1'b0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0000_0001, 4'hF, 1'b0);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_1340, 4'hF, 1'b0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h1357_9BDF, 4'hF, 1'b0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_0023, 4'hF, 1'b0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0000_00A5, 4'h1, 1'b0);
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0000_1340, 4'hF, 1'b0);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h1357_9BDF);
+    if (items[1][32'h23] !== 32'h0000_00A5) $fatal(1, "accumulator item not written");
+    ctx_quiet[1] = 1'b0;
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_SEL), 32'h0, 1'b1);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_DATA), 32'h0, 1'b1);
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_STATUS), 32'h40);
+    ctx_quiet[1] = 1'b1;
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_STATUS), 32'h41);
+    expect_read(1'b0, dbg(3, `DKD_SR_DBG_SEL), 32'h0, 1'b1);
+    expect_write(1'b0, dbg(3, `DKD_SR_DBG_DATA), 32'h0, 4'hF, 1'b1);
+    expect_write(1'b0, dbg(3, `DKD_SR_DBG_CTRL), 32'h4, 4'h1, 1'b1);
+    if (n_item_writes != 6) $fatal(1, "%0d item writes, expected 6", n_item_writes);
+
+    // causes reported by the pipeline
+    @(negedge clk);
+    halt_event[1] = 1'b1;
+    halt_code[3+:3] = 3'(`DKD_DBG_CAUSE_WP);
+    @(negedge clk);
+    halt_event[1] = 1'b0;
+    expect_read(1'b0, dbg(1, `DKD_SR_DBG_CAUSE), 32'h10);
+
+    // a step is a resume with the step flag
+    fork
+      expect_write(1'b0, dbg(1, `DKD_SR_DBG_CTRL), 32'h4, 4'h1, 1'b0);
+      begin
+        while (!dbg_resume[1]) @(posedge clk);
+        if (!dbg_step[1]) $fatal(1, "step without its flag");
+      end
+    join
+    repeat (3) @(negedge clk);
+    if (state[1] != `DKD_CST_RUN) $fatal(1, "step did not start the context");
+    expect_write(1'b0, dbg(1, `DKD_SR_DBG_CTRL), 32'h2, 4'h1, 1'b0);
+    @(negedge clk);
+    if (dbg_step != '0) $fatal(1, "step flag on a plain resume");
+
+    // configuration and triggers
+    expect_write(1'b0, dbg(2, `DKD_SR_DBG_CFG), 32'hFFFF_FFFF, 4'hF, 1'b0);
+    expect_read(1'b0, dbg(2, `DKD_SR_DBG_CFG), 32'h3);
+    if (dbg_cfg_ebreak !== 4'b0100 || dbg_cfg_stepie !== 4'b0100) $fatal(1, "cfg outputs");
+    expect_write(1'b0, dbg(2, `DKD_SR_DBG_CFG), 32'h2, 4'hF, 1'b0);
+    expect_read(1'b1, dbg(2, `DKD_SR_DBG_CFG), 32'h2);
+    expect_write(1'b0, `DKD_SR_DBG_BP0 + 16'h10, 32'h1234_567F, 4'hF, 1'b0);
+    expect_read(1'b0, `DKD_SR_DBG_BP0 + 16'h10, 32'h1234_5670);
+    expect_write(1'b1, `DKD_SR_DBG_BP0 + 16'h14, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    expect_read(1'b0, `DKD_SR_DBG_BP0 + 16'h14, 32'h0000_000F);
+    if (bp_addr[2*28+:28] !== 28'h1234_567 || bp_mask[2*4+:4] !== 4'hF) $fatal(1, "bp outputs");
+    expect_write(1'b0, `DKD_SR_DBG_WP0 + 16'h08, 32'h0002_0107, 4'hF, 1'b0);
+    expect_read(1'b0, `DKD_SR_DBG_WP0 + 16'h08, 32'h0002_0104);
+    expect_write(1'b0, `DKD_SR_DBG_WP0 + 16'h0C, 32'h0000_FF3A, 4'hF, 1'b0);
+    expect_read(1'b0, `DKD_SR_DBG_WP0 + 16'h0C, 32'h0000_030A);
+    if (wp_addr[30+:30] !== 30'h0000_8041 || wp_mask[4+:4] !== 4'hA || wp_load !== 2'b10
+        || wp_store !== 2'b10) begin
+      $fatal(1, "wp outputs");
+    end
+
+    // memory words: both tcms, the bus, and the regions that fail
+    set_state(3, `DKD_CST_RUN);
+    begin
+      automatic logic [31:0] addrs[5] = '{32'h0002_0010, 32'h0000_0100, 32'h4000_0040, 32'h8000_1000,
+                                32'h0003_FFFC};
+      foreach (addrs[i]) begin
+        automatic logic [31:0] value = $urandom();
+        expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, addrs[i] | 32'h3, 4'hF, 1'b0);
+        expect_read(1'b1, `DKD_SR_DBG_MEM_ADDR, addrs[i]);
+        expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, value, 4'hF, 1'b0);
+        expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, value);
+        expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h00AA_0000, 4'b0100, 1'b0);
+        expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, {value[31:24], 8'hAA, value[15:0]});
+        expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'hFFFF_FFFF, 4'b0000, 1'b0);
+        expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, {value[31:24], 8'hAA, value[15:0]});
+        expect_read(1'b1, `DKD_SR_DBG_MEM_DATA, 32'h0, 1'b1);
+      end
+      if (tcm_mem[0][4] === 32'hx || tcm_mem[1][32'h40] === 32'hx || tcm_mem[0][32'h7FFF] === 32'hx)
+        $fatal(1, "tcm words not in the expected banks");
+      addrs = '{32'h0004_0000, 32'h0004_2440, 32'h1000_0000, 32'h0001_0000, 32'h7FFF_E010};
+      foreach (addrs[i]) begin
+        expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, addrs[i], 4'hF, 1'b0);
+        expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h0, 1'b1);
+        expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h0, 4'hF, 1'b1);
+      end
+    end
 
     // local registers
     expect_read(1'b1, `DKD_SR_CTX_STATE, state_word());
@@ -537,6 +809,25 @@ module tb_apb_regs;
       core(1'b0, `DKD_SR_INTC_CFG0 + 16'(4 * round), '0, '0, rdata, err, 1'b1);
       if (rdata !== 32'd0 || err !== 1'b0) $fatal(1, "configuration survived the reset");
       expect_read(1'b0, dbg(0, `DKD_SR_DBG_CAUSE), (round % 2 == 0) ? 32'h0 : 32'h2);
+    end
+
+    // reset in the middle of a debug memory access, then the first access after it
+    for (int round = 0; round < 6; round++) begin
+      do_reset(1'b0);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, (round % 2 == 0) ? 32'h4000_0100 : 32'h0002_0100,
+                   4'hF, 1'b0);
+      fork
+        expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h0);
+        repeat (2 + $urandom_range(4)) @(negedge clk);
+      join_any
+      disable fork;
+      do_reset(1'b0);
+      #2;
+      if (bus_req || tcm_req || item_valid) $fatal(1, "debug port active after reset");
+      expect_read(1'b0, `DKD_SR_DBG_MEM_ADDR, 32'h0);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, 32'h0002_0200, 4'hF, 1'b0);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h600D_0000 + 32'(round), 4'hF, 1'b0);
+      expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h600D_0000 + 32'(round));
     end
 
     // reset with boot_run set leaves context 0 running and nothing halted at boot

@@ -105,7 +105,15 @@ module tb_axi_slave;
       .dtcm_dma_wdata (dtcm_wdata),
       .dtcm_dma_wstrb (dtcm_wstrb),
       .dtcm_dma_rvalid(dtcm_rvalid),
-      .dtcm_dma_rdata (dtcm_rdata)
+      .dtcm_dma_rdata (dtcm_rdata),
+      .dbg_req        (1'b0),
+      .dbg_itcm       (1'b0),
+      .dbg_we         (1'b0),
+      .dbg_addr       (15'd0),
+      .dbg_wdata      (32'd0),
+      .dbg_wstrb      (4'd0),
+      .dbg_gnt        (),
+      .dbg_rdata      ()
   );
 
   always #5 clk = ~clk;
