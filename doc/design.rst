@@ -370,36 +370,58 @@ Each context can be halted, resumed and stepped over APB. A halt is taken at a
 packet boundary like an interrupt, and the context's PC is then the oldest
 packet that had not committed. The context is quiet, and ``DBG_STATUS`` shows
 it halted, once its divide and outstanding loads are done. A PC written while
-halted is where the context resumes.
+halted is where the context resumes, and ``DBG_PC`` reads it back.
+``DBG_CAUSE`` keeps the cause of the last halt until the next one.
 
 A step of a halted context runs exactly one packet and halts again with cause
-step. A secondary packet that splits across cycles counts as one packet. The
-first packet after a resume or a step is not checked against the breakpoints.
-Interrupts are taken during a step only when ``DBG_CFG.STEPIE`` is set. The
-entry then counts as the step, and the context halts with its PC at the
-handler's first packet, which has not issued. Without ``STEPIE`` an interrupt
-stays pending during the step and is taken after the next resume.
+step. A secondary packet that splits across cycles counts as one packet. No
+further packet of the context issues until the halt. A stepped packet that
+waits at WB, such as a device load, completes first, and a trap taken by the
+stepped packet counts as the step, so the context halts with its PC at the
+handler's first packet. The first packet after a resume or a step is not
+checked against the breakpoints and watchpoints. Interrupts are taken during a
+step only when ``DBG_CFG.STEPIE`` is set. The entry then counts as the step,
+and the context halts with its PC at the handler's first packet, which has not
+issued. Without ``STEPIE`` an interrupt stays pending during the step and is
+taken after the next resume.
 
 Four breakpoints on packet address and two watchpoints on data word address
-are shared by the contexts, each with a context mask. A breakpoint halts its
-context before the matching packet issues. A watchpoint on loads, stores or
-both halts its context when a matching load, store, LR.W or SC.W reaches WB,
-and the packet does not commit. A matching store therefore never enters the
-store buffer. The PC is then the matching packet. When ``DBG_CFG.EBREAK`` is
-set, EBREAK halts the context with its PC at the EBREAK packet instead of
-raising the breakpoint exception.
+are shared by the contexts, each with a context mask. A breakpoint is compared
+with the head packet of its context in MG. The matching packet does not issue,
+and the halt is taken once every older packet of the context has left WB, so
+the PC is the matching packet. A watchpoint on loads, stores or both is
+compared in EX1 with the word address of a load, store, LR.W or SC.W. The hit
+takes the place of any misalignment or access fault of the operation, and the
+context halts when the operation reaches WB, without committing the packet. A
+matching store therefore never enters the store buffer. The PC is then the
+matching packet. When ``DBG_CFG.EBREAK`` is set, EBREAK halts the context with
+its PC at the EBREAK packet instead of raising the breakpoint exception.
 
-The registers, accumulators, PC and CSRs of a halted context are read and
-written through ``DBG_SEL`` and ``DBG_DATA``. An access to a context that is
-not halted, or to a selector that does not exist, completes with ``pslverr``.
+The registers, accumulators and CSRs of a halted and quiet context are read
+and written through ``DBG_SEL`` and ``DBG_DATA``, with the context's own
+register bank ports, which are idle while it is halted. Item 0x21+2a holds
+bits 39:32 of accumulator a in bits 7:0, and the other bits read 0. A write
+of one accumulator item leaves the other bits of the accumulator alone. CSR
+writes follow the rules of the instruction set (read-only bits and CSRs are
+not written, locked MPU regions ignore the write). An access to a context
+that is not halted and quiet, or to a selector that does not exist, completes
+with ``pslverr``.
+
 Memory is reached through ``DBG_MEM_ADDR`` and ``DBG_MEM_DATA`` one 32-bit word
-at a time. TCM words go through the DMA port's path and lose to the primary as
-DMA does. Device and cacheable addresses go over the AXI master, uncached, on
-the read ID shared with the secondaries' device reads. Debug memory accesses
-are not checked by the MPU, do not look into the store buffers or the
-D-cache, and are not ordered against the stores that a context has buffered.
-The host halts a context and cleans the D-cache before it reads data that the
-context wrote.
+at a time. TCM words take the DMA port of their TCM between two words of the
+AXI slave's bursts, and lose to the primary as DMA does. Device and cacheable
+addresses go over the AXI master, uncached, on the read ID shared with the
+secondaries' device reads and on the device write path. Debug memory accesses
+are not checked by the MPU, do not look into the store buffers or the D-cache,
+and are not ordered against the stores that a context has buffered. The host
+halts a context and cleans the D-cache before it reads data that the context
+wrote.
+
+``DBG_DATA`` and ``DBG_MEM_DATA`` are reached from APB only. A core load from
+them raises a load access fault and a core store is ignored. No debug access
+changes the timing of the primary. Register, accumulator and CSR accesses
+touch only a halted context, and memory accesses wait for the ports that the
+primary leaves free.
 
 RAMs
 ----

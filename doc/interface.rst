@@ -306,8 +306,9 @@ counters wrap.
 
 A halt request to a free context halts it at once. The host starts a context
 by halting it, writing ``DBG_PC`` and resuming it. A write to ``DBG_PC`` of a
-context that is not halted is ignored. A step, ``DBG_SEL`` or ``DBG_DATA``
-access to a context that is not halted completes with ``pslverr``.
+context that is not halted is ignored. A step of a context that is not halted,
+or a ``DBG_SEL`` or ``DBG_DATA`` access to a context that is not halted and
+quiet (``DBG_STATUS`` bit 0), completes with ``pslverr``.
 
 A core load from an unmapped system register offset raises a load access
 fault. A core store to an unmapped or read-only system register is ignored.

@@ -7,7 +7,9 @@ module dkd_accbank (
     output wire [       `DKD_ACC_W-1:0] rd_data,
     input  wire                         wr_en,
     input  wire [$clog2(`DKD_NACC)-1:0] wr_index,
-    input  wire [       `DKD_ACC_W-1:0] wr_data
+    input  wire [       `DKD_ACC_W-1:0] wr_data,
+    input  wire [$clog2(`DKD_NACC)-1:0] dbg_index,
+    output wire [       `DKD_ACC_W-1:0] dbg_data
 );
 
   localparam integer AccW = `DKD_ACC_W;
@@ -27,6 +29,7 @@ module dkd_accbank (
     end
   end
 
-  assign rd_data = acc_reg[rd_index];
+  assign rd_data  = acc_reg[rd_index];
+  assign dbg_data = acc_reg[dbg_index];
 
 endmodule
