@@ -33,7 +33,7 @@ Units
      - ``dkd_merge``, ``dkd_scoreboard``, ``dkd_arb``
      - per-slot arbitration, hazards
    * - Pipeline
-     - ``dkd_pipe``, ``dkd_opcap``, ``dkd_bypass``, ``dkd_trap``
+     - ``dkd_pipe``, ``dkd_pipe_rd``, ``dkd_pipe_ex1``, ``dkd_pipe_ex2``, ``dkd_opcap``, ``dkd_bypass``, ``dkd_trap``, ``dkd_trap_ctx``
      - RD to WB, operand capture, bypass, commit, flush, traps
    * - Register files
      - ``dkd_regbank``, ``dkd_accbank``

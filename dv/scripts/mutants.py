@@ -36,6 +36,7 @@ SKIP_START = ("input", "output", "inout", "wire", "reg", "localparam", "paramete
 MODULE_TESTS = {
     "dkd_alu": "alu_ops", "dkd_mac": "mac_ops", "dkd_div": "muldiv", "dkd_bru": "branch",
     "dkd_csr": "csr", "dkd_sched": "primary", "dkd_intc": "irq", "dkd_trap": "traps",
+    "dkd_trap_ctx": "traps", "dkd_pipe_ex1": "bypass", "dkd_pipe_ex2": "bypass",
     "dkd_debug": "primary", "dkd_pipe": "bypass", "dkd_bypass": "bypass", "dkd_opcap": "bypass",
     "dkd_merge": "bypass", "dkd_scoreboard": "bypass", "dkd_regbank": "bypass",
     "dkd_accbank": "mac_ops", "dkd_lsu": "memory", "dkd_dtcm": "memory", "dkd_stbuf": "memory",

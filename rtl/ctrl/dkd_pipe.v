@@ -125,43 +125,15 @@ module dkd_pipe (
   localparam integer CauseW = `DKD_CAUSE_W;
   localparam integer AccW = `DKD_ACC_W;
   localparam integer AccIdxW = $clog2(`DKD_NACC);
-  localparam integer OpW = `DKD_OP_W;
   localparam integer FuW = `DKD_FU_W;
   localparam integer RegW = 5;
   localparam integer PosW = 2;
   localparam integer NposW = 3;
   localparam integer NAlu = 2;
   localparam integer CsrNumW = 12;
-  localparam integer ZimmLsb = 12;
   localparam integer ShamtW = 5;
   localparam integer MacSlot = 2;
   localparam integer LsSlot = 3;
-  localparam [SeqW-1:0] YoungSpan = 4'd8;
-  localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
-  localparam [RegW-1:0] RegRa = 5'd1;
-  localparam [RegW-1:0] RegT0 = 5'd5;
-
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= YoungSpan);
-    end
-  endfunction
-
-  // kill by the flush of this cycle
-  function automatic killed;
-    input [CtxW-1:0] ctx;
-    input [SeqW-1:0] seq;
-    input [NCtx-1:0] kill_all;
-    input [NCtx-1:0] kill_young;
-    input [NCtx*SeqW-1:0] kill_seq;
-    begin
-      killed = kill_all[ctx] || (kill_young[ctx] && younger(seq, kill_seq[ctx*SeqW+:SeqW]));
-    end
-  endfunction
 
   wire [NCtx-1:0] wb_kill_all;
   wire [NCtx-1:0] wb_kill_young;
@@ -189,69 +161,50 @@ module dkd_pipe (
   wire [NSlot*XLen-1:0] op_rs1;
   wire [NSlot*XLen-1:0] op_rs2;
 
-  // stage registers
-  reg [NSlot-1:0] ex2_valid_reg;
-  reg [NSlot*CtxW-1:0] ex2_ctx_reg;
-  reg [NSlot*PosW-1:0] ex2_pos_reg;
-  reg [NSlot*UopW-1:0] ex2_uop_reg;
-  reg [NSlot*XLen-1:0] ex2_pc_reg;
-  reg [NSlot*SeqW-1:0] ex2_seq_reg;
-  reg [NSlot-1:0] ex2_last_reg;
-  reg [NSlot*NposW-1:0] ex2_npos_reg;
-  reg [NSlot*XLen-1:0] ex2_result_reg;
-  reg ex2_br_misalign_reg;
-  reg [XLen-1:0] ex2_br_next_pc_reg;
+  // ex2 and wb stages
+  wire [NSlot-1:0] ex2_valid;
+  wire [NSlot*CtxW-1:0] ex2_ctx;
+  wire [NSlot*PosW-1:0] ex2_pos;
+  wire [NSlot*UopW-1:0] ex2_uop;
+  wire [NSlot*XLen-1:0] ex2_pc;
+  wire [NSlot*SeqW-1:0] ex2_seq;
+  wire [NSlot-1:0] ex2_last;
+  wire [NSlot*NposW-1:0] ex2_npos;
+  wire [NSlot*XLen-1:0] ex2_result;
+  wire ex2_br_misalign;
+  wire [XLen-1:0] ex2_br_next_pc;
 
-  reg [NSlot-1:0] wb_valid_reg;
-  reg [NSlot*CtxW-1:0] wb_ctx_reg;
-  reg [NSlot*PosW-1:0] wb_pos_reg;
-  reg [NSlot*SeqW-1:0] wb_seq_reg;
-  reg [NSlot*XLen-1:0] wb_pc_reg;
-  reg [NSlot-1:0] wb_last_reg;
-  reg [NSlot*NposW-1:0] wb_npos_reg;
-  reg [NSlot*RegW-1:0] wb_rd_reg;
-  reg [NSlot-1:0] wb_rd_we_reg;
-  reg [NSlot*XLen-1:0] wb_data_reg;
-  reg wb_acc_we_reg;
-  reg [AccIdxW-1:0] wb_acc_reg;
-  reg [AccW-1:0] wb_acc_data_reg;
-  reg wb_exc_reg;
-  reg [CauseW-1:0] wb_cause_reg;
-  reg [XLen-1:0] wb_tval_reg;
-  reg wb_wait_reg;
-  reg [RegW-1:0] wb_wait_rd_reg;
-  reg wb_wait_we_reg;
-  reg [XLen-1:0] wb_next_pc_reg;
-  reg wb_mret_reg;
-  reg wb_wfi_reg;
-  reg wb_fencei_reg;
-  reg wb_csr_we_reg;
-  reg [CsrNumW-1:0] wb_csr_addr_reg;
-  reg [XLen-1:0] wb_csr_wdata_reg;
+  wire [NSlot-1:0] wb_valid;
+  wire [NSlot*CtxW-1:0] wb_ctx;
+  wire [NSlot*PosW-1:0] wb_pos;
+  wire [NSlot*SeqW-1:0] wb_seq;
+  wire [NSlot*XLen-1:0] wb_pc;
+  wire [NSlot-1:0] wb_last;
+  wire [NSlot*NposW-1:0] wb_npos;
+  wire [NSlot*RegW-1:0] wb_rd;
+  wire [NSlot-1:0] wb_rd_we;
+  wire [NSlot*XLen-1:0] wb_data;
+  wire wb_acc_we;
+  wire [AccIdxW-1:0] wb_acc;
+  wire [AccW-1:0] wb_acc_data;
+  wire wb_exc;
+  wire [CauseW-1:0] wb_cause;
+  wire [XLen-1:0] wb_tval;
+  wire wb_wait;
+  wire [RegW-1:0] wb_wait_rd;
+  wire wb_wait_we;
+  wire [XLen-1:0] wb_next_pc;
+  wire wb_mret;
+  wire wb_wfi;
+  wire wb_fencei;
+  wire wb_csr_we;
+  wire [CsrNumW-1:0] wb_csr_addr;
+  wire [XLen-1:0] wb_csr_wdata;
 
-  reg br_valid_reg;
-  reg [CtxW-1:0] br_ctx_reg;
-  reg [SeqW-1:0] br_seq_reg;
-  reg [XLen-1:0] br_pc_reg;
-  reg br_taken_reg;
-  reg [XLen-1:0] br_target_reg;
-  reg [XLen-1:0] br_next_pc_reg;
-  reg br_is_call_reg;
-  reg br_is_ret_reg;
-  reg br_is_cond_reg;
-  reg br_mispredict_reg;
-  reg br_redirect_reg;
-  reg [PredW-1:0] br_info_reg;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // each helper reads one field of the uop
-  function automatic [RegW-1:0] uop_rd;
-    input [UopW-1:0] uop;
-    begin
-      uop_rd = uop[`DKD_UOP_RD];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // resolved branch
+  wire [SeqW-1:0] br_seq;
+  wire br_redirect;
+  wire [XLen-1:0] br_next_pc;
 
   // register bank writes
   wire [NCtx*NSlot-1:0] bank_we;
@@ -277,8 +230,8 @@ module dkd_pipe (
 
   always @(*) begin
     for (alu_slot = 0; alu_slot < NAlu; alu_slot = alu_slot + 1) begin
-      ex2_alu_uop = ex2_uop_reg[alu_slot*UopW+:UopW];
-      ex2_fwd_valid[alu_slot] = ex2_valid_reg[alu_slot] && ex2_alu_uop[`DKD_UOP_RD_WE];
+      ex2_alu_uop = ex2_uop[alu_slot*UopW+:UopW];
+      ex2_fwd_valid[alu_slot] = ex2_valid[alu_slot] && ex2_alu_uop[`DKD_UOP_RD_WE];
       ex2_alu_rd[alu_slot*RegW+:RegW] = ex2_alu_uop[`DKD_UOP_RD];
     end
   end
@@ -305,15 +258,15 @@ module dkd_pipe (
       .bank_waddr   (bank_waddr),
       .bank_wdata   (bank_wdata),
       .ex2_fwd_valid(ex2_fwd_valid),
-      .ex2_fwd_ctx  (ex2_ctx_reg[0+:NAlu*CtxW]),
+      .ex2_fwd_ctx  (ex2_ctx[0+:NAlu*CtxW]),
       .ex2_fwd_rd   (ex2_alu_rd),
-      .ex2_fwd_seq  (ex2_seq_reg[0+:NAlu*SeqW]),
-      .ex2_fwd_data (ex2_result_reg[0+:NAlu*XLen]),
-      .wb_fwd_valid (wb_valid_reg & wb_rd_we_reg),
-      .wb_fwd_ctx   (wb_ctx_reg),
-      .wb_fwd_rd    (wb_rd_reg),
-      .wb_fwd_seq   (wb_seq_reg),
-      .wb_fwd_data  (wb_data_reg),
+      .ex2_fwd_seq  (ex2_seq[0+:NAlu*SeqW]),
+      .ex2_fwd_data (ex2_result[0+:NAlu*XLen]),
+      .wb_fwd_valid (wb_valid & wb_rd_we),
+      .wb_fwd_ctx   (wb_ctx),
+      .wb_fwd_rd    (wb_rd),
+      .wb_fwd_seq   (wb_seq),
+      .wb_fwd_data  (wb_data),
       .hold_valid   (hold_valid),
       .hold_rd      (hold_rd),
       .hold_seq     (hold_seq),
@@ -337,47 +290,67 @@ module dkd_pipe (
   );
 
   // ex1
-  // An operation younger than last cycle's mispredict is in EX1 while the flush
-  // is raised, so it is dropped here before it reaches the lsu, divider or bru.
-  wire br_flush = br_valid_reg && br_redirect_reg;
-  reg [NSlot-1:0] ex1_live;
-  reg [CtxW-1:0] live_ctx;
-  reg [SeqW-1:0] live_seq;
+  wire [NSlot-1:0] ex1_live;
 
-  integer operand_slot;
-
-  always @(*) begin
-    for (operand_slot = 0; operand_slot < NSlot; operand_slot = operand_slot + 1) begin
-      live_ctx = ex1_ctx[operand_slot*CtxW+:CtxW];
-      live_seq = ex1_seq[operand_slot*SeqW+:SeqW];
-      ex1_live[operand_slot] = ex1_valid[operand_slot] &&
-          !killed(live_ctx, live_seq, wb_kill_all, wb_kill_young, wb_kill_seq) &&
-          !(br_flush && (live_ctx == br_ctx_reg) && younger(live_seq, br_seq_reg));
-    end
-  end
-
-  // alus
-  wire [NAlu*XLen-1:0] alu_result;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < NAlu; lane = lane + 1) begin : g_alu
-      /* verilator lint_off UNUSEDSIGNAL */
-      // a stage reads only some fields of the uop
-      wire [UopW-1:0] uop = ex1_uop[lane*UopW+:UopW];
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [XLen-1:0] op_addr = {ex1_pc[lane*XLen+4+:XLen-4], ex1_pos[lane*PosW+:PosW], 2'b00};
-      wire [XLen-1:0] alu_a = uop[`DKD_UOP_PC_SEL] ? op_addr : op_rs1[lane*XLen+:XLen];
-      wire [XLen-1:0] alu_b = uop[`DKD_UOP_IMM_SEL] ? uop[`DKD_UOP_IMM] : op_rs2[lane*XLen+:XLen];
-
-      dkd_alu u_alu (
-          .op    (uop[`DKD_UOP_OP]),
-          .a     (alu_a),
-          .b     (alu_b),
-          .result(alu_result[lane*XLen+:XLen])
-      );
-    end
-  endgenerate
+  dkd_pipe_ex1 u_pipe_ex1 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ex1_valid        (ex1_valid),
+      .ex1_ctx          (ex1_ctx),
+      .ex1_pos          (ex1_pos),
+      .ex1_uop          (ex1_uop),
+      .ex1_pc           (ex1_pc),
+      .ex1_seq          (ex1_seq),
+      .ex1_last         (ex1_last),
+      .ex1_npos         (ex1_npos),
+      .ex1_pred_pc      (ex1_pred_pc),
+      .ex1_pred_info    (ex1_pred_info),
+      .ex1_br_target    (ex1_br_target),
+      .ex1_rs1          (op_rs1),
+      .ex1_rs2          (op_rs2),
+      .ex1_live         (ex1_live),
+      .wb_kill_all      (wb_kill_all),
+      .wb_kill_young    (wb_kill_young),
+      .wb_kill_seq      (wb_kill_seq),
+      .fl_kill_all      (fl_kill_all),
+      .fl_kill_young    (fl_kill_young),
+      .fl_seq           (fl_seq),
+      .primary_ctx      (primary_ctx),
+      .primary_valid    (primary_valid),
+      .bp_upd_valid     (bp_upd_valid),
+      .bp_upd_ctx       (bp_upd_ctx),
+      .bp_upd_pc        (bp_upd_pc),
+      .bp_upd_taken     (bp_upd_taken),
+      .bp_upd_target    (bp_upd_target),
+      .bp_upd_is_call   (bp_upd_is_call),
+      .bp_upd_is_ret    (bp_upd_is_ret),
+      .bp_upd_is_cond   (bp_upd_is_cond),
+      .bp_upd_mispredict(bp_upd_mispredict),
+      .bp_upd_info      (bp_upd_info),
+      .br_seq           (br_seq),
+      .br_redirect      (br_redirect),
+      .br_next_pc       (br_next_pc),
+      .ls_valid         (ls_valid),
+      .ls_ctx           (ls_ctx),
+      .ls_seq           (ls_seq),
+      .ls_op            (ls_op),
+      .ls_cmo           (ls_cmo),
+      .ls_base          (ls_base),
+      .ls_imm           (ls_imm),
+      .ls_wdata         (ls_wdata),
+      .ls_primary       (ls_primary),
+      .ex2_valid        (ex2_valid),
+      .ex2_ctx          (ex2_ctx),
+      .ex2_pos          (ex2_pos),
+      .ex2_uop          (ex2_uop),
+      .ex2_pc           (ex2_pc),
+      .ex2_seq          (ex2_seq),
+      .ex2_last         (ex2_last),
+      .ex2_npos         (ex2_npos),
+      .ex2_result       (ex2_result),
+      .ex2_br_misalign  (ex2_br_misalign),
+      .ex2_br_next_pc   (ex2_br_next_pc)
+  );
 
   // mac stage 1 and divider start
   /* verilator lint_off UNUSEDSIGNAL */
@@ -437,323 +410,85 @@ module dkd_pipe (
       .div_busy     (div_busy)
   );
 
-  // slot 3: branches and the lsu request
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a stage reads only some fields of the uop
-  wire [UopW-1:0] ex1_uop3 = ex1_uop[LsSlot*UopW+:UopW];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FuW-1:0] ex1_fu3 = ex1_uop3[`DKD_UOP_FU];
-  wire [CtxW-1:0] ex1_ctx3 = ex1_ctx[LsSlot*CtxW+:CtxW];
-  wire [XLen-1:0] ex1_pc3 = ex1_pc[LsSlot*XLen+:XLen];
-  wire ex1_legal3 = ex1_live[LsSlot] && !ex1_uop3[`DKD_UOP_ILL];
-  wire br_valid = ex1_legal3 && (ex1_fu3 == `DKD_FU_BRU);
-  wire br_taken;
-  wire [XLen-1:0] br_next_pc;
-  wire [XLen-1:0] br_link;
-  wire br_mispredict;
-  wire br_misalign;
-
-  dkd_bru u_bru (
-      .op        (ex1_uop3[`DKD_UOP_OP]),
-      .rs1       (op_rs1[LsSlot*XLen+:XLen]),
-      .rs2       (op_rs2[LsSlot*XLen+:XLen]),
-      .pkt_pc    (ex1_pc3),
-      .imm       (ex1_uop3[`DKD_UOP_IMM]),
-      .pred_pc   (ex1_pred_pc),
-      .taken     (br_taken),
-      .next_pc   (br_next_pc),
-      .link      (br_link),
-      .mispredict(br_mispredict),
-      .misalign  (br_misalign)
-  );
-
-  wire br_jump = (ex1_uop3[`DKD_UOP_OP] == `DKD_BRU_JAL) || (ex1_uop3[`DKD_UOP_OP] == `DKD_BRU_JALR);
-  wire [RegW-1:0] br_rd = ex1_uop3[`DKD_UOP_RD_WE] ? ex1_uop3[`DKD_UOP_RD] : {RegW{1'b0}};
-  wire [RegW-1:0] br_rs1 = ex1_uop3[`DKD_UOP_RS1];
-  wire br_rd_link = (br_rd == RegRa) || (br_rd == RegT0);
-  wire br_rs1_link = (br_rs1 == RegRa) || (br_rs1 == RegT0);
-
-  // resolved branch, registered
-  // The flush and redirect of a mispredict leave one cycle after EX1 to keep the
-  // bru compare off the kill path. The update goes with them, because fetch
-  // repairs its history and return stack in the cycle of the redirect.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      br_valid_reg <= 1'b0;
-    end else begin
-      br_valid_reg <= br_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    br_ctx_reg <= ex1_ctx3;
-    br_seq_reg <= ex1_seq[LsSlot*SeqW+:SeqW];
-    br_pc_reg <= ex1_pc3;
-    br_taken_reg <= br_taken;
-    br_target_reg <= br_taken ? br_next_pc : ex1_br_target;
-    br_next_pc_reg <= br_next_pc;
-    br_is_call_reg <= br_jump && br_rd_link;
-    br_is_ret_reg <= (ex1_uop3[`DKD_UOP_OP] == `DKD_BRU_JALR) && br_rs1_link && !br_rd_link;
-    br_is_cond_reg <= !br_jump;
-    br_mispredict_reg <= br_mispredict;
-    br_redirect_reg <= br_mispredict && !br_misalign;
-    br_info_reg <= ex1_pred_info;
-  end
-
-  assign bp_upd_valid = br_valid_reg;
-  assign bp_upd_ctx = br_ctx_reg;
-  assign bp_upd_pc = br_pc_reg;
-  assign bp_upd_taken = br_taken_reg;
-  assign bp_upd_target = br_target_reg;
-  assign bp_upd_is_call = br_is_call_reg;
-  assign bp_upd_is_ret = br_is_ret_reg;
-  assign bp_upd_is_cond = br_is_cond_reg;
-  assign bp_upd_mispredict = br_mispredict_reg;
-  assign bp_upd_info = br_info_reg;
-
-  // cache maintenance completes here as a no-op, so only loads and stores reach the lsu
-  assign ls_valid = ex1_legal3 && (ex1_fu3 == `DKD_FU_LSU);
-  assign ls_ctx = ex1_ctx3;
-  assign ls_seq = ex1_seq[LsSlot*SeqW+:SeqW];
-  assign ls_op = ex1_uop3[`DKD_UOP_OP];
-  assign ls_cmo = 1'b0;
-  assign ls_base = op_rs1[LsSlot*XLen+:XLen];
-  assign ls_imm = ex1_uop3[`DKD_UOP_IMM];
-  assign ls_wdata = op_rs2[LsSlot*XLen+:XLen];
-  assign ls_primary = primary_valid && (primary_ctx == ex1_ctx3);
-
-  // csr source operand, zimm for the immediate forms
-  /* verilator lint_off UNUSEDSIGNAL */
-  // zimm is the only part of the immediate used here
-  wire [XLen-1:0] ex1_imm3 = ex1_uop3[`DKD_UOP_IMM];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire csr_imm_form = ex1_uop3[`DKD_UOP_OP] >= `DKD_CSR_RWI;
-  wire [XLen-1:0] csr_src = csr_imm_form ? {{(XLen - RegW) {1'b0}}, ex1_imm3[ZimmLsb+:RegW]}
-      : op_rs1[LsSlot*XLen+:XLen];
-
-  reg [NSlot*XLen-1:0] ex1_result;
-
-  always @(*) begin
-    ex1_result = {NSlot * XLen{1'b0}};
-    ex1_result[0+:NAlu*XLen] = alu_result;
-    ex1_result[LsSlot*XLen+:XLen] = (ex1_fu3 == `DKD_FU_CSR) ? csr_src : br_link;
-  end
-
-  integer ex1_slot;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex2_valid_reg <= {NSlot{1'b0}};
-    end else begin
-      for (ex1_slot = 0; ex1_slot < NSlot; ex1_slot = ex1_slot + 1) begin
-        ex2_valid_reg[ex1_slot] <= ex1_valid[ex1_slot] && !killed(
-            ex1_ctx[ex1_slot*CtxW+:CtxW],
-            ex1_seq[ex1_slot*SeqW+:SeqW],
-            fl_kill_all,
-            fl_kill_young,
-            fl_seq
-        );
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    ex2_ctx_reg <= ex1_ctx;
-    ex2_pos_reg <= ex1_pos;
-    ex2_uop_reg <= ex1_uop;
-    ex2_pc_reg <= ex1_pc;
-    ex2_seq_reg <= ex1_seq;
-    ex2_last_reg <= ex1_last;
-    ex2_npos_reg <= ex1_npos;
-    ex2_result_reg <= ex1_result;
-    ex2_br_misalign_reg <= br_valid && br_misalign;
-    ex2_br_next_pc_reg <= (ex1_fu3 == `DKD_FU_BRU) ? br_next_pc : ex1_pc3 + PktBytes;
-  end
 
   // ex2
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a stage reads only some fields of the uop
-  wire [UopW-1:0] ex2_uop2 = ex2_uop_reg[MacSlot*UopW+:UopW];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CtxW-1:0] ex2_ctx2 = ex2_ctx_reg[MacSlot*CtxW+:CtxW];
-  wire [AccIdxW-1:0] ex2_acc = ex2_uop2[`DKD_UOP_ACC];
-  wire [FuW-1:0] ex2_fu2 = ex2_uop2[`DKD_UOP_FU];
-  wire [NCtx*AccW-1:0] acc_rdata;
+  wire [NCtx*2-1:0] priv;
+  wire [CtxW-1:0] csr_rd_ctx;
+  wire [CsrNumW-1:0] csr_rd_addr;
+  wire [1:0] csr_rd_priv;
+  wire csr_rd_write;
+  wire [XLen-1:0] csr_rdata;
+  wire csr_illegal;
   wire [NCtx-1:0] acc_we;
   wire [NCtx*AccIdxW-1:0] acc_waddr;
   wire [NCtx*AccW-1:0] acc_wdata;
 
-  genvar bank;
-  generate
-    for (bank = 0; bank < NCtx; bank = bank + 1) begin : g_acc
-      dkd_accbank u_accbank (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .rd_index(ex2_acc),
-          .rd_data (acc_rdata[bank*AccW+:AccW]),
-          .wr_en   (acc_we[bank]),
-          .wr_index(acc_waddr[bank*AccIdxW+:AccIdxW]),
-          .wr_data (acc_wdata[bank*AccW+:AccW])
-      );
-    end
-  endgenerate
-
-  // accumulator forwarding: wb stage, then hold, then the bank
-  wire acc_from_wb = wb_valid_reg[MacSlot] && wb_acc_we_reg
-      && (wb_ctx_reg[MacSlot*CtxW+:CtxW] == ex2_ctx2) && (wb_acc_reg == ex2_acc);
-  wire acc_from_hold = hold_acc_valid[ex2_ctx2] && (hold_acc[ex2_ctx2*AccIdxW+:AccIdxW] == ex2_acc);
-
-  assign mac_acc_in = acc_from_wb ? wb_acc_data_reg
-      : acc_from_hold ? hold_acc_data[ex2_ctx2*AccW+:AccW] : acc_rdata[ex2_ctx2*AccW+:AccW];
-
-  // csr read
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a stage reads only some fields of the uop
-  wire [UopW-1:0] ex2_uop3 = ex2_uop_reg[LsSlot*UopW+:UopW];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FuW-1:0] ex2_fu3 = ex2_uop3[`DKD_UOP_FU];
-  wire [OpW-1:0] ex2_op3 = ex2_uop3[`DKD_UOP_OP];
-  wire [CtxW-1:0] ex2_ctx3 = ex2_ctx_reg[LsSlot*CtxW+:CtxW];
-  wire [XLen-1:0] ex2_imm3 = ex2_uop3[`DKD_UOP_IMM];
-  wire [1:0] ex2_priv;
-  wire [NCtx*2-1:0] priv;
-  wire [XLen-1:0] csr_src_reg = ex2_result_reg[LsSlot*XLen+:XLen];
-  wire ex2_csr = ex2_fu3 == `DKD_FU_CSR;
-  wire csr_set_clear = (ex2_op3 != `DKD_CSR_RW) && (ex2_op3 != `DKD_CSR_RWI);
-  wire csr_src_zero = (ex2_op3 >= `DKD_CSR_RWI) ? (ex2_imm3[ZimmLsb+:RegW] == {RegW{1'b0}})
-      : (ex2_uop3[`DKD_UOP_RS1] == {RegW{1'b0}});
-  wire csr_write = ex2_csr && !(csr_set_clear && csr_src_zero);
-  wire [XLen-1:0] csr_rdata;
-  wire csr_illegal;
-  reg [XLen-1:0] csr_new;
-
-  assign ex2_priv = priv[ex2_ctx3*2+:2];
-
-  always @(*) begin
-    case (ex2_op3)
-      `DKD_CSR_RS, `DKD_CSR_RSI: csr_new = csr_rdata | csr_src_reg;
-      `DKD_CSR_RC, `DKD_CSR_RCI: csr_new = csr_rdata & ~csr_src_reg;
-      default: csr_new = csr_src_reg;
-    endcase
-  end
-
-  // slot 3 faults, checked in order of the instruction set
-  reg exc3;
-  reg [CauseW-1:0] cause3;
-  reg [XLen-1:0] tval3;
-  wire user_mode = ex2_priv == `DKD_PRIV_U;
-
-  always @(*) begin
-    exc3   = 1'b1;
-    cause3 = `DKD_EXC_ILLEGAL;
-    tval3  = {XLen{1'b0}};
-    if (ex2_uop3[`DKD_UOP_ILL]) begin
-      cause3 = {{(CauseW - OpW) {1'b0}}, ex2_op3};
-      tval3  = ex2_imm3;
-    end else begin
-      case (ex2_fu3)
-        `DKD_FU_THR: exc3 = 1'b1;
-        `DKD_FU_CSR: exc3 = csr_illegal;
-        `DKD_FU_SYS: begin
-          case (ex2_op3)
-            `DKD_SYS_ECALL: cause3 = user_mode ? `DKD_EXC_ECALL_U : `DKD_EXC_ECALL_M;
-            `DKD_SYS_EBREAK: cause3 = `DKD_EXC_BREAK;
-            `DKD_SYS_MRET, `DKD_SYS_WFI: exc3 = user_mode;
-            default: exc3 = 1'b0;
-          endcase
-        end
-        `DKD_FU_BRU: begin
-          exc3   = ex2_br_misalign_reg;
-          cause3 = `DKD_EXC_INSN_MISALIGN;
-          tval3  = ex2_br_next_pc_reg;
-        end
-        `DKD_FU_LSU: begin
-          exc3   = ls_ex2_fault;
-          cause3 = ls_ex2_cause;
-          tval3  = ls_ex2_tval;
-        end
-        default: exc3 = 1'b0;
-      endcase
-    end
-  end
-
-  wire ex2_sys = (ex2_fu3 == `DKD_FU_SYS) && !ex2_uop3[`DKD_UOP_ILL];
-  wire ex2_load_wait = (ex2_fu3 == `DKD_FU_LSU) && ls_ex2_wait && !ls_ex2_fault;
-
-  // wb stage results
-  reg [NSlot*XLen-1:0] ex2_wb_data;
-  reg [NSlot-1:0] ex2_wb_we;
-
-  integer result_slot;
-
-  always @(*) begin
-    for (result_slot = 0; result_slot < NSlot; result_slot = result_slot + 1) begin
-      ex2_wb_data[result_slot*XLen+:XLen] = ex2_result_reg[result_slot*XLen+:XLen];
-      ex2_wb_we[result_slot] = ex2_uop_reg[result_slot*UopW+`DKD_UOP_RD_WE];
-    end
-    ex2_wb_data[MacSlot*XLen+:XLen] = mac_rd_data;
-    ex2_wb_we[MacSlot] = ex2_uop2[`DKD_UOP_RD_WE] && (ex2_fu2 != `DKD_FU_DIV);
-    case (ex2_fu3)
-      `DKD_FU_LSU: begin
-        ex2_wb_data[LsSlot*XLen+:XLen] = ls_ex2_rdata;
-        ex2_wb_we[LsSlot] = ex2_uop3[`DKD_UOP_RD_WE] && ls_ex2_done && !ls_ex2_wait;
-      end
-      `DKD_FU_CSR: ex2_wb_data[LsSlot*XLen+:XLen] = csr_rdata;
-      `DKD_FU_BRU: ex2_wb_data[LsSlot*XLen+:XLen] = ex2_result_reg[LsSlot*XLen+:XLen];
-      default: ex2_wb_we[LsSlot] = 1'b0;
-    endcase
-    if (ex2_uop3[`DKD_UOP_ILL] || exc3) begin
-      ex2_wb_we[LsSlot] = 1'b0;
-    end
-  end
-
-  integer ex2_slot;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_valid_reg <= {NSlot{1'b0}};
-    end else begin
-      for (ex2_slot = 0; ex2_slot < NSlot; ex2_slot = ex2_slot + 1) begin
-        wb_valid_reg[ex2_slot] <= ex2_valid_reg[ex2_slot] && !killed(
-            ex2_ctx_reg[ex2_slot*CtxW+:CtxW],
-            ex2_seq_reg[ex2_slot*SeqW+:SeqW],
-            fl_kill_all,
-            fl_kill_young,
-            fl_seq
-        );
-      end
-    end
-  end
-
-  integer wb_slot;
-
-  always @(posedge clk) begin
-    wb_ctx_reg  <= ex2_ctx_reg;
-    wb_pos_reg  <= ex2_pos_reg;
-    wb_seq_reg  <= ex2_seq_reg;
-    wb_pc_reg   <= ex2_pc_reg;
-    wb_last_reg <= ex2_last_reg;
-    wb_npos_reg <= ex2_npos_reg;
-    for (wb_slot = 0; wb_slot < NSlot; wb_slot = wb_slot + 1) begin
-      wb_rd_reg[wb_slot*RegW+:RegW] <= uop_rd(ex2_uop_reg[wb_slot*UopW+:UopW]);
-    end
-    wb_rd_we_reg <= ex2_wb_we;
-    wb_data_reg <= ex2_wb_data;
-    wb_acc_we_reg <= (ex2_fu2 == `DKD_FU_MAC) && ex2_uop2[`DKD_UOP_ACC_WE];
-    wb_acc_reg <= ex2_acc;
-    wb_acc_data_reg <= mac_acc_data;
-    wb_exc_reg <= exc3;
-    wb_cause_reg <= cause3;
-    wb_tval_reg <= tval3;
-    wb_wait_reg <= ex2_load_wait;
-    wb_wait_rd_reg <= ex2_uop3[`DKD_UOP_RD];
-    wb_wait_we_reg <= ex2_uop3[`DKD_UOP_RD_WE];
-    wb_next_pc_reg <= ex2_br_next_pc_reg;
-    wb_mret_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_MRET);
-    wb_wfi_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_WFI);
-    wb_fencei_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_FENCEI);
-    wb_csr_we_reg <= csr_write && !csr_illegal;
-    wb_csr_addr_reg <= ex2_imm3[CsrNumW-1:0];
-    wb_csr_wdata_reg <= csr_new;
-  end
+  dkd_pipe_ex2 u_pipe_ex2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ex2_valid(ex2_valid),
+      .ex2_ctx(ex2_ctx),
+      .ex2_pos(ex2_pos),
+      .ex2_uop(ex2_uop),
+      .ex2_pc(ex2_pc),
+      .ex2_seq(ex2_seq),
+      .ex2_last(ex2_last),
+      .ex2_npos(ex2_npos),
+      .ex2_result(ex2_result),
+      .ex2_br_misalign(ex2_br_misalign),
+      .ex2_br_next_pc(ex2_br_next_pc),
+      .fl_kill_all(fl_kill_all),
+      .fl_kill_young(fl_kill_young),
+      .fl_seq(fl_seq),
+      .mac_rd_data(mac_rd_data),
+      .mac_acc_data(mac_acc_data),
+      .mac_acc_in(mac_acc_in),
+      .ls_ex2_done(ls_ex2_done),
+      .ls_ex2_rdata(ls_ex2_rdata),
+      .ls_ex2_wait(ls_ex2_wait),
+      .ls_ex2_fault(ls_ex2_fault),
+      .ls_ex2_cause(ls_ex2_cause),
+      .ls_ex2_tval(ls_ex2_tval),
+      .priv(priv),
+      .csr_rd_ctx(csr_rd_ctx),
+      .csr_rd_addr(csr_rd_addr),
+      .csr_rd_priv(csr_rd_priv),
+      .csr_rd_write(csr_rd_write),
+      .csr_rdata(csr_rdata),
+      .csr_illegal(csr_illegal),
+      .acc_we(acc_we),
+      .acc_waddr(acc_waddr),
+      .acc_wdata(acc_wdata),
+      .hold_acc_valid(hold_acc_valid),
+      .hold_acc(hold_acc),
+      .hold_acc_data(hold_acc_data),
+      .wb_valid(wb_valid),
+      .wb_ctx(wb_ctx),
+      .wb_pos(wb_pos),
+      .wb_seq(wb_seq),
+      .wb_pc(wb_pc),
+      .wb_last(wb_last),
+      .wb_npos(wb_npos),
+      .wb_rd(wb_rd),
+      .wb_rd_we(wb_rd_we),
+      .wb_data(wb_data),
+      .wb_acc_we(wb_acc_we),
+      .wb_acc(wb_acc),
+      .wb_acc_data(wb_acc_data),
+      .wb_exc(wb_exc),
+      .wb_cause(wb_cause),
+      .wb_tval(wb_tval),
+      .wb_wait(wb_wait),
+      .wb_wait_rd(wb_wait_rd),
+      .wb_wait_we(wb_wait_we),
+      .wb_next_pc(wb_next_pc),
+      .wb_mret(wb_mret),
+      .wb_wfi(wb_wfi),
+      .wb_fencei(wb_fencei),
+      .wb_csr_we(wb_csr_we),
+      .wb_csr_addr(wb_csr_addr),
+      .wb_csr_wdata(wb_csr_wdata)
+  );
 
   // csr file
   wire [NCtx*XLen-1:0] mepc;
@@ -780,10 +515,10 @@ module dkd_pipe (
   dkd_csr u_csr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rd_ctx           (ex2_ctx3),
-      .rd_addr          (ex2_imm3[CsrNumW-1:0]),
-      .rd_priv          (ex2_priv),
-      .rd_write         (csr_write),
+      .rd_ctx           (csr_rd_ctx),
+      .rd_addr          (csr_rd_addr),
+      .rd_priv          (csr_rd_priv),
+      .rd_write         (csr_rd_write),
       .rd_data          (csr_rdata),
       .rd_illegal       (csr_illegal),
       .we               (csr_we),
@@ -855,37 +590,37 @@ module dkd_pipe (
       .is_div_valid     (is_valid[MacSlot] && (is_uop2[`DKD_UOP_FU] == `DKD_FU_DIV)
                          && is_uop2[`DKD_UOP_RD_WE]),
       .is_div_rd(is_uop2[`DKD_UOP_RD]),
-      .wb_valid(wb_valid_reg),
-      .wb_ctx(wb_ctx_reg),
-      .wb_pos(wb_pos_reg),
-      .wb_seq(wb_seq_reg),
-      .wb_pc(wb_pc_reg),
-      .wb_last(wb_last_reg),
-      .wb_npos(wb_npos_reg),
-      .wb_rd(wb_rd_reg),
-      .wb_rd_we(wb_rd_we_reg),
-      .wb_data(wb_data_reg),
-      .wb_acc_we(wb_acc_we_reg),
-      .wb_acc(wb_acc_reg),
-      .wb_acc_data(wb_acc_data_reg),
-      .wb_exc(wb_exc_reg),
-      .wb_cause(wb_cause_reg),
-      .wb_tval(wb_tval_reg),
-      .wb_wait(wb_wait_reg),
-      .wb_wait_rd(wb_wait_rd_reg),
-      .wb_wait_we(wb_wait_we_reg),
-      .wb_next_pc(wb_next_pc_reg),
-      .wb_mret(wb_mret_reg),
-      .wb_wfi(wb_wfi_reg),
-      .wb_fencei(wb_fencei_reg),
-      .wb_csr_we(wb_csr_we_reg),
-      .wb_csr_addr(wb_csr_addr_reg),
-      .wb_csr_wdata(wb_csr_wdata_reg),
-      .br_valid(br_valid_reg),
-      .br_ctx(br_ctx_reg),
-      .br_seq(br_seq_reg),
-      .br_mispredict(br_redirect_reg),
-      .br_next_pc(br_next_pc_reg),
+      .wb_valid(wb_valid),
+      .wb_ctx(wb_ctx),
+      .wb_pos(wb_pos),
+      .wb_seq(wb_seq),
+      .wb_pc(wb_pc),
+      .wb_last(wb_last),
+      .wb_npos(wb_npos),
+      .wb_rd(wb_rd),
+      .wb_rd_we(wb_rd_we),
+      .wb_data(wb_data),
+      .wb_acc_we(wb_acc_we),
+      .wb_acc(wb_acc),
+      .wb_acc_data(wb_acc_data),
+      .wb_exc(wb_exc),
+      .wb_cause(wb_cause),
+      .wb_tval(wb_tval),
+      .wb_wait(wb_wait),
+      .wb_wait_rd(wb_wait_rd),
+      .wb_wait_we(wb_wait_we),
+      .wb_next_pc(wb_next_pc),
+      .wb_mret(wb_mret),
+      .wb_wfi(wb_wfi),
+      .wb_fencei(wb_fencei),
+      .wb_csr_we(wb_csr_we),
+      .wb_csr_addr(wb_csr_addr),
+      .wb_csr_wdata(wb_csr_wdata),
+      .br_valid(bp_upd_valid),
+      .br_ctx(bp_upd_ctx),
+      .br_seq(br_seq),
+      .br_mispredict(br_redirect),
+      .br_next_pc(br_next_pc),
       .ls_wb_done(ls_wb_done),
       .ls_wb_rdata(ls_wb_rdata),
       .ls_wb_fault(ls_wb_fault),
@@ -991,11 +726,11 @@ module dkd_pipe (
       if (ex1_valid[busy_slot]) begin
         stage_busy[ex1_ctx[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
-      if (ex2_valid_reg[busy_slot]) begin
-        stage_busy[ex2_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
+      if (ex2_valid[busy_slot]) begin
+        stage_busy[ex2_ctx[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
-      if (wb_valid_reg[busy_slot]) begin
-        stage_busy[wb_ctx_reg[busy_slot*CtxW+:CtxW]] = 1'b1;
+      if (wb_valid[busy_slot]) begin
+        stage_busy[wb_ctx[busy_slot*CtxW+:CtxW]] = 1'b1;
       end
     end
   end
@@ -1003,3 +738,4 @@ module dkd_pipe (
   assign ctx_serial_busy = stage_busy | trap_busy;
 
 endmodule
+

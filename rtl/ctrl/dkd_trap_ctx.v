@@ -1,0 +1,688 @@
+`include "dkd_defs.vh"
+
+module dkd_trap_ctx #(
+    parameter integer CTX_ID = 0
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [`DKD_XLEN-1:0] reset_pc,
+
+    // issue bundle in mg
+    input wire [           `DKD_NSLOT-1:0] is_valid,
+    input wire [`DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx,
+    input wire [`DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq,
+    input wire [           `DKD_NSLOT-1:0] is_first,
+    input wire [           `DKD_NSLOT-1:0] is_last,
+    input wire                             is_div_valid,
+    input wire [                      4:0] is_div_rd,
+
+    // wb stage
+    input wire [           `DKD_NSLOT-1:0] wb_valid,
+    input wire [`DKD_NSLOT*`DKD_CTX_W-1:0] wb_ctx,
+    input wire [         `DKD_NSLOT*2-1:0] wb_pos,
+    input wire [`DKD_NSLOT*`DKD_SEQ_W-1:0] wb_seq,
+    input wire [ `DKD_NSLOT*`DKD_XLEN-1:0] wb_pc,
+    input wire [           `DKD_NSLOT-1:0] wb_last,
+    input wire [         `DKD_NSLOT*3-1:0] wb_npos,
+    input wire [         `DKD_NSLOT*5-1:0] wb_rd,
+    input wire [           `DKD_NSLOT-1:0] wb_rd_we,
+    input wire [ `DKD_NSLOT*`DKD_XLEN-1:0] wb_data,
+    input wire                             wb_acc_we,
+    input wire [    $clog2(`DKD_NACC)-1:0] wb_acc,
+    input wire [           `DKD_ACC_W-1:0] wb_acc_data,
+    input wire                             wb_exc,
+    input wire [         `DKD_CAUSE_W-1:0] wb_cause,
+    input wire [            `DKD_XLEN-1:0] wb_tval,
+    input wire                             wb_wait,
+    input wire [                      4:0] wb_wait_rd,
+    input wire                             wb_wait_we,
+    input wire [            `DKD_XLEN-1:0] wb_next_pc,
+    input wire                             wb_mret,
+    input wire                             wb_wfi,
+    input wire                             wb_fencei,
+    input wire                             wb_csr_we,
+    input wire [                     11:0] wb_csr_addr,
+    input wire [            `DKD_XLEN-1:0] wb_csr_wdata,
+
+    // branch resolved in ex1
+    input wire                  br_valid,
+    input wire [`DKD_CTX_W-1:0] br_ctx,
+    input wire [`DKD_SEQ_W-1:0] br_seq,
+    input wire                  br_mispredict,
+    input wire [ `DKD_XLEN-1:0] br_next_pc,
+
+    // lsu completion and commit
+    input  wire                    ls_wb_done,
+    input  wire [   `DKD_XLEN-1:0] ls_wb_rdata,
+    input  wire                    ls_wb_fault,
+    input  wire [`DKD_CAUSE_W-1:0] ls_wb_cause,
+    input  wire [   `DKD_XLEN-1:0] ls_wb_tval,
+    input  wire                    ls_wb_irrevocable,
+    output wire                    ls_wb_go,
+    output wire                    cm_valid,
+    output wire [  `DKD_SEQ_W-1:0] cm_seq,
+
+    // divide result
+    input  wire                 res_valid,
+    input  wire [`DKD_XLEN-1:0] res_data,
+    input  wire [          4:0] res_rd,
+    output wire                 res_ack,
+
+    // interrupts
+    input  wire                   irq_req,
+    input  wire [            6:0] irq_code,
+    input  wire [`DKD_PRIO_W-1:0] irq_prio,
+    input  wire                   loc_buserr,
+    input  wire                   loc_sched,
+    output wire                   irq_ack,
+    output wire                   irq_hold,
+
+    // scheduler
+    input  wire [`DKD_CST_W-1:0] ctx_state,
+    input  wire                  halt_req,
+    input  wire                  wake,
+    input  wire                  sched_start_valid,
+    input  wire [ `DKD_XLEN-1:0] sched_start_pc,
+    output wire                  halt_done,
+    output wire                  wfi_sleep,
+    output wire [ `DKD_XLEN-1:0] ctx_pc,
+
+    // csr state of this context
+    /* verilator lint_off UNUSEDSIGNAL */
+    // mepc and mtvec low bits read as zero, and only three mie bits are defined
+    input wire [  `DKD_XLEN-1:0] mepc,
+    input wire [  `DKD_XLEN-1:0] mtvec,
+    input wire [  `DKD_XLEN-1:0] mie,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   mstatus_mie,
+    input wire [            1:0] priv,
+    input wire [`DKD_PRIO_W-1:0] ctx_level,
+    input wire                   csr_pend,
+
+    // requests to the shared csr ports
+    output wire                    trap_req_new,
+    output wire [`DKD_CAUSE_W-1:0] trap_req_cause,
+    output wire [   `DKD_XLEN-1:0] trap_req_epc,
+    output wire [   `DKD_XLEN-1:0] trap_req_tval,
+    output wire [ `DKD_PRIO_W-1:0] trap_req_level,
+    output wire                    csrw_req_new,
+    output wire [            11:0] csrw_req_addr,
+    output wire [   `DKD_XLEN-1:0] csrw_req_data,
+    output wire                    mret_req_new,
+
+    // register and accumulator writes
+    output wire [          `DKD_NSLOT-1:0] bank_we,
+    output wire [        `DKD_NSLOT*5-1:0] bank_waddr,
+    output wire [`DKD_NSLOT*`DKD_XLEN-1:0] bank_wdata,
+    output wire                            acc_we,
+    output wire [   $clog2(`DKD_NACC)-1:0] acc_waddr,
+    output wire [          `DKD_ACC_W-1:0] acc_wdata,
+
+    // hold registers
+    output wire [          `DKD_NSLOT-1:0] hold_valid,
+    output wire [        `DKD_NSLOT*5-1:0] hold_rd,
+    output wire [          `DKD_SEQ_W-1:0] hold_seq,
+    output wire [`DKD_NSLOT*`DKD_XLEN-1:0] hold_data,
+    output wire                            hold_acc_valid,
+    output wire [   $clog2(`DKD_NACC)-1:0] hold_acc,
+    output wire [          `DKD_ACC_W-1:0] hold_acc_data,
+
+    // flush and redirect
+    output wire                  fl_kill_all,
+    output wire                  fl_kill_young,
+    output wire [`DKD_SEQ_W-1:0] fl_seq,
+    output wire                  fe_redirect_valid,
+    output wire [ `DKD_XLEN-1:0] fe_redirect_pc,
+    output wire                  wb_kill_all,
+    output wire                  wb_kill_young,
+    output wire [`DKD_SEQ_W-1:0] wb_kill_seq,
+
+    // busy
+    output wire [31:0] wb_busy,
+    output wire        trap_busy,
+
+    // counters
+    output wire       cnt_retire_pkt,
+    output wire [2:0] cnt_retire_ops,
+
+    // retire probe
+    output wire                            rt_valid,
+    output wire [           `DKD_XLEN-1:0] rt_pc,
+    output wire [           `DKD_XLEN-1:0] rt_next_pc,
+    output wire                            rt_trap,
+    output wire [        `DKD_CAUSE_W-1:0] rt_cause,
+    output wire [           `DKD_XLEN-1:0] rt_tval,
+    output wire [          `DKD_NSLOT-1:0] rt_we,
+    output wire [        `DKD_NSLOT*5-1:0] rt_rd,
+    output wire [`DKD_NSLOT*`DKD_XLEN-1:0] rt_wdata,
+    output wire                            rt_acc_we,
+    output wire [   $clog2(`DKD_NACC)-1:0] rt_acc,
+    output wire [          `DKD_ACC_W-1:0] rt_acc_data,
+    output wire                            rt_irq,
+    output wire                            rt_div_we,
+    output wire [                     4:0] rt_div_rd,
+    output wire [           `DKD_XLEN-1:0] rt_div_data
+);
+
+  localparam integer XLen = `DKD_XLEN;
+  localparam integer NSlot = `DKD_NSLOT;
+  localparam integer CtxW = `DKD_CTX_W;
+  localparam integer SeqW = `DKD_SEQ_W;
+  localparam integer CauseW = `DKD_CAUSE_W;
+  localparam integer PrioW = `DKD_PRIO_W;
+  localparam integer AccW = `DKD_ACC_W;
+  localparam integer AccIdxW = $clog2(`DKD_NACC);
+  localparam integer RegW = 5;
+  localparam integer PosW = 2;
+  localparam integer NposW = 3;
+  localparam integer CodeW = 7;
+  localparam integer NReg = 32;
+  localparam integer CsrNumW = 12;
+  localparam integer AlignW = $clog2(`DKD_PKT_BYTES);
+  localparam integer DivPort = 2;
+  localparam integer LsPort = 3;
+  localparam [CtxW-1:0] CtxId = CTX_ID[CtxW-1:0];
+  localparam [SeqW-1:0] YoungSpan = 4'd8;
+  localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
+  localparam [CodeW-1:0] CodeSched = `DKD_IRQ_CODE_SCHED;
+  localparam [CodeW-1:0] CodeBuserr = `DKD_IRQ_CODE_BUSERR;
+
+  // seq is younger than ref when (seq - ref) mod 16 lies in 1..8
+  function automatic younger;
+    input [SeqW-1:0] seq;
+    input [SeqW-1:0] ref_seq;
+    reg [SeqW-1:0] distance;
+    begin
+      distance = seq - ref_seq;
+      younger  = (distance != {SeqW{1'b0}}) && (distance <= YoungSpan);
+    end
+  endfunction
+
+  genvar slot;
+
+  // commit state
+  reg hold_pkt_reg;
+  reg [SeqW-1:0] hold_seq_reg;
+  reg [XLen-1:0] hold_pc_reg;
+  reg [NposW-1:0] hold_npos_reg;
+  reg hold_last_reg;
+  reg [NSlot-1:0] hold_we_reg;
+  reg [RegW-1:0] hold_rd_reg[0:NSlot-1];
+  reg [XLen-1:0] hold_data_reg[0:NSlot-1];
+  reg hold_acc_we_reg;
+  reg [AccIdxW-1:0] hold_acc_reg;
+  reg [AccW-1:0] hold_acc_data_reg;
+  reg hold_s3_reg;
+  reg [XLen-1:0] hold_next_pc_reg;
+  reg hold_mret_reg;
+  reg hold_wfi_reg;
+  reg hold_fencei_reg;
+  reg hold_csr_we_reg;
+  reg [CsrNumW-1:0] hold_csr_addr_reg;
+  reg [XLen-1:0] hold_csr_wdata_reg;
+  reg wait_reg;
+  reg [RegW-1:0] wait_rd_reg;
+  reg wait_we_reg;
+  reg [XLen-1:0] ctx_pc_reg;
+  reg stopped_reg;
+  reg take_reg;
+  reg split_open_reg;
+  reg [SeqW-1:0] split_seq_reg;
+  reg div_valid_reg;
+  reg div_committed_reg;
+  reg [RegW-1:0] div_rd_reg;
+  reg [SeqW-1:0] div_seq_reg;
+
+  // wb slots of this context, all of one packet
+  wire [NSlot-1:0] slot_hit;
+  for (slot = 0; slot < NSlot; slot = slot + 1) begin : g_hit
+    assign slot_hit[slot] = wb_valid[slot] && (wb_ctx[slot*CtxW+:CtxW] == CtxId);
+  end
+  wire wb_any = |slot_hit;
+  wire s3_hit = slot_hit[LsPort];
+  wire s2_hit = slot_hit[DivPort];
+
+  reg [SeqW-1:0] pkt_seq;
+  reg [XLen-1:0] pkt_pc;
+  reg [NposW-1:0] pkt_npos;
+  reg pkt_last;
+  reg [NSlot-1:0] port_wb_we;
+  reg [NSlot*RegW-1:0] port_wb_rd;
+  reg [NSlot*XLen-1:0] port_wb_data;
+  integer src;
+  integer pos;
+
+  always @(*) begin
+    pos = 0;
+    pkt_seq = {SeqW{1'b0}};
+    pkt_pc = {XLen{1'b0}};
+    pkt_npos = {NposW{1'b0}};
+    pkt_last = 1'b0;
+    port_wb_we = {NSlot{1'b0}};
+    port_wb_rd = {NSlot * RegW{1'b0}};
+    port_wb_data = {NSlot * XLen{1'b0}};
+    for (src = 0; src < NSlot; src = src + 1) begin
+      if (slot_hit[src]) begin
+        pkt_seq  = pkt_seq | wb_seq[src*SeqW+:SeqW];
+        pkt_pc   = pkt_pc | wb_pc[src*XLen+:XLen];
+        pkt_npos = pkt_npos | wb_npos[src*NposW+:NposW];
+        pkt_last = pkt_last | wb_last[src];
+        if (wb_rd_we[src]) begin
+          for (pos = 0; pos < NSlot; pos = pos + 1) begin
+            if (wb_pos[src*PosW+:PosW] == pos[PosW-1:0]) begin
+              port_wb_we[pos] = 1'b1;
+              port_wb_rd[pos*RegW+:RegW] = wb_rd[src*RegW+:RegW];
+              port_wb_data[pos*XLen+:XLen] = wb_data[src*XLen+:XLen];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // interrupt conditions
+  wire global_en = (priv == `DKD_PRIV_U) || mstatus_mie;
+  wire take_sched = loc_sched && mie[`DKD_MIE_SCHED];
+  wire take_buserr = loc_buserr && mie[`DKD_MIE_BUSERR];
+  wire take_ext = irq_req && mie[`DKD_MIE_MEIE];
+  wire want_irq = global_en && (take_sched || take_buserr || take_ext);
+  wire running = (ctx_state == `DKD_CST_RUN) && !stopped_reg;
+  wire want_irq_run = want_irq && running;
+  // a context asleep in wfi has nothing in flight, so its halt is taken like a running one
+  wire want_halt = halt_req && ((ctx_state == `DKD_CST_RUN) || (ctx_state == `DKD_CST_WFI));
+  wire hold_req = want_irq_run || want_halt;
+  wire local_irq = take_sched || take_buserr;
+  wire [CodeW-1:0] code = take_sched ? CodeSched : take_buserr ? CodeBuserr : irq_code;
+  wire [PrioW-1:0] irq_level = local_irq ? ctx_level : irq_prio;
+  wire [CauseW-1:0] irq_cause = `DKD_IRQ_FLAG | {{(CauseW - CodeW) {1'b0}}, code};
+
+  // vectors
+  wire [XLen-1:0] vec_base = {mtvec[XLen-1:AlignW], {AlignW{1'b0}}};
+  wire vector_mode = mtvec[1:0] == 2'b01;
+  wire [XLen-1:0] irq_vector = vector_mode ?
+      vec_base + ({{(XLen - CodeW) {1'b0}}, code} << `DKD_VEC_SHIFT) : vec_base;
+
+  // irrevocable waits and pending csr updates hold off a boundary
+  wire blocked = csr_pend || (wait_reg && ls_wb_irrevocable);
+  wire take_now = take_reg && !blocked && (want_irq_run || want_halt);
+
+  // wb events
+  wire exc_wb = s3_hit && wb_exc;
+  wire exc_wait = wait_reg && ls_wb_fault;
+  wire exc_now = exc_wb || exc_wait;
+  wire wait_new = s3_hit && wb_wait && !wb_exc;
+  wire done_now = wait_reg && ls_wb_done && !ls_wb_fault;
+  wire last_seen = pkt_last || hold_last_reg;
+  wire wait_after = wait_new || (wait_reg && !done_now);
+  wire complete = (wb_any || done_now) && last_seen && !wait_after && !exc_now;
+
+  // one event per cycle, in this order
+  wire ev_start = sched_start_valid;
+  wire ev_irq = !ev_start && ((take_now && want_irq_run) || (wake && want_irq));
+  wire ev_halt = !ev_start && take_now && !want_irq_run;
+  wire ev_wake = !ev_start && wake && !want_irq;
+  wire quiet = !ev_start && !take_now && !wake;
+  wire ev_trap = quiet && exc_now;
+  wire ev_commit = quiet && complete;
+  wire ev_wait = quiet && wait_new && !exc_now;
+  wire kill_ctx = ev_start || ev_irq || ev_halt || ev_wake || ev_trap;
+
+  // committed packet
+  wire [SeqW-1:0] cm_pkt_seq = wb_any ? pkt_seq : hold_seq_reg;
+  wire [XLen-1:0] cm_pkt_pc = wb_any ? pkt_pc : hold_pc_reg;
+  wire [NposW-1:0] cm_pkt_npos = wb_any ? pkt_npos : hold_npos_reg;
+  wire eff_mret = s3_hit ? wb_mret : hold_s3_reg && hold_mret_reg;
+  wire eff_wfi = s3_hit ? wb_wfi : hold_s3_reg && hold_wfi_reg;
+  wire eff_fencei = s3_hit ? wb_fencei : hold_s3_reg && hold_fencei_reg;
+  wire eff_csr_we = s3_hit ? wb_csr_we : hold_s3_reg && hold_csr_we_reg;
+  wire [CsrNumW-1:0] eff_csr_addr = s3_hit ? wb_csr_addr : hold_csr_addr_reg;
+  wire [XLen-1:0] eff_csr_wdata = s3_hit ? wb_csr_wdata : hold_csr_wdata_reg;
+  wire [XLen-1:0] eff_next_pc = s3_hit ? wb_next_pc
+      : hold_s3_reg ? hold_next_pc_reg : cm_pkt_pc + PktBytes;
+  wire [XLen-1:0] cm_next_pc = eff_mret ? {mepc[XLen-1:AlignW], {AlignW{1'b0}}} : eff_next_pc;
+
+  // trap entry
+  wire [CauseW-1:0] exc_cause = exc_wb ? wb_cause : ls_wb_cause;
+  wire [XLen-1:0] exc_tval = exc_wb ? wb_tval : ls_wb_tval;
+  wire [XLen-1:0] exc_pc = wb_any ? pkt_pc : hold_pc_reg;
+  wire [XLen-1:0] entry_vector = ev_irq ? irq_vector : vec_base;
+
+  // register writes by position
+  reg [NSlot-1:0] port_we;
+  reg [NSlot*RegW-1:0] port_rd;
+  reg [NSlot*XLen-1:0] port_data;
+  integer port;
+
+  always @(*) begin
+    for (port = 0; port < NSlot; port = port + 1) begin
+      if (port_wb_we[port]) begin
+        port_we[port] = 1'b1;
+        port_rd[port*RegW+:RegW] = port_wb_rd[port*RegW+:RegW];
+        port_data[port*XLen+:XLen] = port_wb_data[port*XLen+:XLen];
+      end else if ((port == LsPort) && done_now && wait_we_reg) begin
+        port_we[port] = 1'b1;
+        port_rd[port*RegW+:RegW] = wait_rd_reg;
+        port_data[port*XLen+:XLen] = ls_wb_rdata;
+      end else begin
+        port_we[port] = hold_we_reg[port];
+        port_rd[port*RegW+:RegW] = hold_rd_reg[port];
+        port_data[port*XLen+:XLen] = hold_data_reg[port];
+      end
+    end
+  end
+
+  wire [NSlot-1:0] commit_we = {NSlot{ev_commit}} & port_we;
+  wire cm_acc_we = ev_commit && ((s2_hit && wb_acc_we) || hold_acc_we_reg);
+  wire [AccIdxW-1:0] cm_acc = (s2_hit && wb_acc_we) ? wb_acc : hold_acc_reg;
+  wire [AccW-1:0] cm_acc_data = (s2_hit && wb_acc_we) ? wb_acc_data : hold_acc_data_reg;
+
+  // a finished divide takes port 2 only when the commit leaves it idle
+  wire div_write = res_valid && !commit_we[DivPort];
+
+  reg [NSlot-1:0] bank_we_ctx;
+  reg [NSlot*RegW-1:0] bank_waddr_ctx;
+  reg [NSlot*XLen-1:0] bank_wdata_ctx;
+
+  always @(*) begin
+    bank_we_ctx = commit_we;
+    bank_waddr_ctx = port_rd;
+    bank_wdata_ctx = port_data;
+    if (div_write) begin
+      bank_we_ctx[DivPort] = 1'b1;
+      bank_waddr_ctx[DivPort*RegW+:RegW] = res_rd;
+      bank_wdata_ctx[DivPort*XLen+:XLen] = res_data;
+    end
+  end
+
+  assign bank_we = bank_we_ctx;
+  assign bank_waddr = bank_waddr_ctx;
+  assign bank_wdata = bank_wdata_ctx;
+  assign acc_we = cm_acc_we;
+  assign acc_waddr = cm_acc;
+  assign acc_wdata = cm_acc_data;
+  assign res_ack = div_write;
+
+  // flush and redirect
+  wire wb_young = ev_wait || (ev_commit && (eff_mret || eff_fencei));
+  wire wb_flush = kill_ctx || wb_young;
+  wire br_flush = !wb_flush && br_valid && (br_ctx == CtxId) && br_mispredict;
+  reg [XLen-1:0] redirect_pc;
+
+  always @(*) begin
+    if (ev_start) begin
+      redirect_pc = sched_start_pc;
+    end else if (ev_irq || ev_trap) begin
+      redirect_pc = entry_vector;
+    end else if (ev_halt || ev_wake) begin
+      redirect_pc = ctx_pc_reg;
+    end else if (ev_wait) begin
+      redirect_pc = pkt_pc + PktBytes;
+    end else if (ev_commit && eff_mret) begin
+      redirect_pc = cm_next_pc;
+    end else if (ev_commit && eff_fencei) begin
+      redirect_pc = cm_pkt_pc + PktBytes;
+    end else begin
+      redirect_pc = br_next_pc;
+    end
+  end
+
+  assign wb_kill_all = kill_ctx;
+  assign wb_kill_young = wb_young;
+  assign wb_kill_seq = ev_wait ? pkt_seq : cm_pkt_seq;
+  assign fl_kill_all = kill_ctx;
+  assign fl_kill_young = !kill_ctx && (wb_young || br_flush);
+  assign fl_seq = wb_young ? wb_kill_seq : br_seq;
+  assign fe_redirect_valid = wb_flush || br_flush;
+  assign fe_redirect_pc = redirect_pc;
+
+  wire kill_young_any = fl_kill_young;
+  wire [SeqW-1:0] kill_seq = fl_seq;
+
+  // csr port requests
+  assign trap_req_new   = ev_irq || ev_trap;
+  assign trap_req_cause = ev_irq ? irq_cause : exc_cause;
+  assign trap_req_epc   = ev_irq ? ctx_pc_reg : exc_pc;
+  assign trap_req_tval  = ev_irq ? {XLen{1'b0}} : exc_tval;
+  assign trap_req_level = irq_level;
+  assign csrw_req_new   = ev_commit && eff_csr_we;
+  assign csrw_req_addr  = eff_csr_addr;
+  assign csrw_req_data  = eff_csr_wdata;
+  assign mret_req_new   = ev_commit && eff_mret;
+
+  // split packet still issuing in mg
+  reg issue_ctx;
+  reg issue_first;
+  reg issue_last;
+  reg [SeqW-1:0] issue_seq;
+  integer lane;
+
+  always @(*) begin
+    issue_ctx   = 1'b0;
+    issue_first = 1'b0;
+    issue_last  = 1'b0;
+    issue_seq   = {SeqW{1'b0}};
+    for (lane = 0; lane < NSlot; lane = lane + 1) begin
+      if (is_valid[lane] && (is_ctx[lane*CtxW+:CtxW] == CtxId)) begin
+        issue_ctx   = 1'b1;
+        issue_first = issue_first | is_first[lane];
+        issue_last  = issue_last | is_last[lane];
+        issue_seq   = issue_seq | is_seq[lane*SeqW+:SeqW];
+      end
+    end
+  end
+
+  wire split_open_next = issue_ctx ? !issue_last : split_open_reg;
+  wire split_killed = kill_ctx || (kill_young_any && younger(split_seq_reg, kill_seq));
+  wire issue_killed = kill_ctx || (kill_young_any && younger(issue_seq, kill_seq));
+
+  // the boundary is decided one cycle ahead and checked again when taken
+  wire decide = (want_irq_run || want_halt) && !split_open_next && !blocked
+      && !take_reg && !kill_ctx && !wb_young;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_reg <= 1'b0;
+      split_open_reg <= 1'b0;
+      split_seq_reg <= {SeqW{1'b0}};
+      stopped_reg <= 1'b0;
+      ctx_pc_reg <= reset_pc;
+    end else begin
+      take_reg <= decide;
+      if (issue_ctx && !issue_killed) begin
+        split_open_reg <= !issue_last;
+        if (issue_first) begin
+          split_seq_reg <= issue_seq;
+        end
+      end else if (split_killed) begin
+        split_open_reg <= 1'b0;
+      end
+      if (ev_start || wake) begin
+        stopped_reg <= 1'b0;
+      end else if (ev_halt || (ev_commit && eff_wfi)) begin
+        stopped_reg <= 1'b1;
+      end
+      if (ev_start) begin
+        ctx_pc_reg <= sched_start_pc;
+      end else if (ev_irq || ev_trap) begin
+        ctx_pc_reg <= entry_vector;
+      end else if (ev_commit) begin
+        ctx_pc_reg <= cm_next_pc;
+      end
+    end
+  end
+
+  // hold registers and the waiting load
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_pkt_reg <= 1'b0;
+      hold_last_reg <= 1'b0;
+      hold_we_reg <= {NSlot{1'b0}};
+      hold_acc_we_reg <= 1'b0;
+      hold_s3_reg <= 1'b0;
+      hold_mret_reg <= 1'b0;
+      hold_wfi_reg <= 1'b0;
+      hold_fencei_reg <= 1'b0;
+      hold_csr_we_reg <= 1'b0;
+      hold_seq_reg <= {SeqW{1'b0}};
+      hold_pc_reg <= {XLen{1'b0}};
+      hold_npos_reg <= {NposW{1'b0}};
+      wait_reg <= 1'b0;
+      wait_we_reg <= 1'b0;
+      wait_rd_reg <= {RegW{1'b0}};
+    end else if (kill_ctx || ev_commit) begin
+      hold_pkt_reg <= 1'b0;
+      hold_last_reg <= 1'b0;
+      hold_we_reg <= {NSlot{1'b0}};
+      hold_acc_we_reg <= 1'b0;
+      hold_s3_reg <= 1'b0;
+      wait_reg <= 1'b0;
+    end else begin
+      if (wb_any) begin
+        hold_pkt_reg  <= 1'b1;
+        hold_seq_reg  <= pkt_seq;
+        hold_pc_reg   <= pkt_pc;
+        hold_npos_reg <= pkt_npos;
+        if (pkt_last) begin
+          hold_last_reg <= 1'b1;
+        end
+        for (entry = 0; entry < NSlot; entry = entry + 1) begin
+          if (port_wb_we[entry]) begin
+            hold_we_reg[entry] <= 1'b1;
+          end
+        end
+        if (s2_hit && wb_acc_we) begin
+          hold_acc_we_reg <= 1'b1;
+        end
+        if (s3_hit) begin
+          hold_s3_reg <= 1'b1;
+          hold_next_pc_reg <= wb_next_pc;
+          hold_mret_reg <= wb_mret;
+          hold_wfi_reg <= wb_wfi;
+          hold_fencei_reg <= wb_fencei;
+          hold_csr_we_reg <= wb_csr_we;
+        end
+      end
+      if (wait_new) begin
+        wait_reg <= 1'b1;
+        wait_rd_reg <= wb_wait_rd;
+        wait_we_reg <= wb_wait_we;
+      end else if (done_now) begin
+        wait_reg <= 1'b0;
+        if (wait_we_reg) begin
+          hold_we_reg[LsPort] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // held values, written only while their valid bit is being set
+  integer held;
+
+  always @(posedge clk) begin
+    if (!kill_ctx && !ev_commit) begin
+      for (held = 0; held < NSlot; held = held + 1) begin
+        if (wb_any && port_wb_we[held]) begin
+          hold_rd_reg[held]   <= port_wb_rd[held*RegW+:RegW];
+          hold_data_reg[held] <= port_wb_data[held*XLen+:XLen];
+        end
+      end
+      if (done_now && wait_we_reg) begin
+        hold_rd_reg[LsPort]   <= wait_rd_reg;
+        hold_data_reg[LsPort] <= ls_wb_rdata;
+      end
+      if (s2_hit && wb_acc_we) begin
+        hold_acc_reg <= wb_acc;
+        hold_acc_data_reg <= wb_acc_data;
+      end
+      if (s3_hit) begin
+        hold_csr_addr_reg  <= wb_csr_addr;
+        hold_csr_wdata_reg <= wb_csr_wdata;
+      end
+    end
+  end
+
+  // divide destination, busy from issue until written
+  wire div_cm = ev_commit && (cm_pkt_seq == div_seq_reg);
+  wire div_killed = !div_committed_reg && !div_cm && (kill_ctx || (kill_young_any && younger(
+      div_seq_reg, kill_seq
+  )));
+  wire div_issue = is_div_valid && (is_ctx[DivPort*CtxW+:CtxW] == CtxId) && !issue_killed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      div_valid_reg <= 1'b0;
+      div_committed_reg <= 1'b0;
+      div_rd_reg <= {RegW{1'b0}};
+      div_seq_reg <= {SeqW{1'b0}};
+    end else if (div_issue) begin
+      div_valid_reg <= 1'b1;
+      div_committed_reg <= 1'b0;
+      div_rd_reg <= is_div_rd;
+      div_seq_reg <= is_seq[DivPort*SeqW+:SeqW];
+    end else if (div_write || div_killed) begin
+      div_valid_reg <= 1'b0;
+      div_committed_reg <= 1'b0;
+    end else if (div_valid_reg && div_cm) begin
+      div_committed_reg <= 1'b1;
+    end
+  end
+
+  reg [NReg-1:0] busy_bits;
+  integer bit_index;
+
+  always @(*) begin
+    for (bit_index = 0; bit_index < NReg; bit_index = bit_index + 1) begin
+      busy_bits[bit_index] =
+          (div_valid_reg && (div_rd_reg == bit_index[RegW-1:0]))
+          || (wait_reg && wait_we_reg && (wait_rd_reg == bit_index[RegW-1:0]));
+    end
+    busy_bits[0] = 1'b0;
+  end
+
+  assign wb_busy   = busy_bits;
+  assign trap_busy = hold_pkt_reg || wait_reg || csr_pend;
+
+  // hold outputs
+  for (slot = 0; slot < NSlot; slot = slot + 1) begin : g_hold
+    assign hold_valid[slot] = hold_we_reg[slot];
+    assign hold_rd[slot*RegW+:RegW] = hold_rd_reg[slot];
+    assign hold_data[slot*XLen+:XLen] = hold_data_reg[slot];
+  end
+  assign hold_seq = hold_seq_reg;
+  assign hold_acc_valid = hold_acc_we_reg;
+  assign hold_acc = hold_acc_reg;
+  assign hold_acc_data = hold_acc_data_reg;
+
+  // lsu, scheduler and interrupt controller
+  assign ls_wb_go = wait_reg && !hold_req;
+  assign cm_valid = ev_commit;
+  assign cm_seq = cm_pkt_seq;
+  assign irq_ack = ev_irq && !local_irq;
+  assign irq_hold = hold_req || stopped_reg || wait_reg;
+  assign halt_done = ev_halt;
+  assign wfi_sleep = ev_commit && eff_wfi;
+  assign ctx_pc = ctx_pc_reg;
+  assign cnt_retire_pkt = ev_commit;
+  assign cnt_retire_ops = ev_commit ? cm_pkt_npos : {NposW{1'b0}};
+
+  // retire probe
+  assign rt_valid = ev_commit || ev_trap || ev_irq;
+  assign rt_pc = ev_irq ? ctx_pc_reg : cm_pkt_pc;
+  assign rt_next_pc = ev_commit ? cm_next_pc : entry_vector;
+  assign rt_trap = ev_trap || ev_irq;
+  assign rt_cause = trap_req_cause;
+  assign rt_tval = trap_req_tval;
+  assign rt_we = commit_we;
+  assign rt_rd = port_rd;
+  assign rt_wdata = port_data;
+  assign rt_acc_we = cm_acc_we;
+  assign rt_acc = cm_acc;
+  assign rt_acc_data = cm_acc_data;
+  assign rt_irq = ev_irq;
+  assign rt_div_we = div_write;
+  assign rt_div_rd = res_rd;
+  assign rt_div_data = res_data;
+
+endmodule
