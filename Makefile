@@ -39,7 +39,7 @@ QEMU_LOGS := $(QEMU_IMAGES:%=$(BUILD)/tests/%.qemu.log)
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 UNIT_BINS := $(UNITS:%=$(BUILD)/unit/%/Vtb)
 
-.PHONY: lint test elab images qemu-refs unit-bins top-bin mutants mutants-ci clean FORCE
+.PHONY: lint test elab coverage images qemu-refs unit-bins top-bin cov-bins mutants mutants-ci clean FORCE
 .SECONDARY:
 
 # lint
@@ -140,6 +140,40 @@ $(BUILD)/tests/%.qemu.log: $(BUILD)/tests/%.elf $(SCRIPTS)/qemu_log.py
 test:
 	-@$(MAKE) --no-print-directory -k unit-bins top-bin images qemu-refs
 	$(PYTHON) $(SCRIPTS)/run_tests.py --build $(BUILD) --list $(TEST_LIST) --jobs $(NPROC)
+
+# coverage: the same tests on builds with line, branch and cover-point counters.
+# Failing tests are reported by make test, so only the figures decide here
+
+COV_BUILD := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-user
+
+cov-bins: $(UNITS:%=$(COV_BUILD)/unit/%/Vtb) $(COV_BUILD)/top/Vtb
+
+$(COV_BUILD)/unit/%/Vtb: FORCE
+	@rm -f $@
+	@mkdir -p $(@D)
+	@echo "verilator: tb_$* with coverage"
+	@$(VERILATOR) $(VSIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+		|| { tail -n 40 $(@D)/build.log; echo "build of tb_$* failed"; exit 1; }
+
+$(COV_BUILD)/top/Vtb: FORCE
+	@rm -f $@
+	@mkdir -p $(@D)
+	@echo "verilator: tb_top with coverage"
+	@$(VERILATOR) $(VSIM_FLAGS) $(COV_FLAGS) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+		|| { tail -n 40 $(@D)/build.log; echo "build of tb_top failed"; exit 1; }
+
+coverage: images qemu-refs
+	$(MAKE) --no-print-directory cov-bins
+	@rm -rf $(COV_BUILD)/run
+	@find $(COV_BUILD)/unit -name coverage.dat -delete
+	@ln -sfn ../tests $(COV_BUILD)/tests
+	-$(PYTHON) $(SCRIPTS)/run_tests.py --build $(COV_BUILD) --list $(TEST_LIST) --jobs $(NPROC) > $(COV_BUILD)/runs.log 2>&1
+	@tail -n 1 $(COV_BUILD)/runs.log
+	cd $(COV_BUILD) && $(PYTHON) $(CURDIR)/$(SCRIPTS)/coverage.py --waivers $(CURDIR)/dv/coverage_waivers.txt \
+		--cover-points $(CURDIR)/dv/cover_points.txt $$(find unit run -name coverage.dat)
 
 # mutants, applied to copies under build/mutants
 

@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Summarize Verilator coverage of the RTL and check it against the targets."""
+
+import argparse
+import collections
+import re
+import sys
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+
+FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
+
+
+def read_points(paths):
+    """Return {(kind, file, line, column, comment): (hits, name)} merged over instances."""
+    points = {}
+    for path in paths:
+        with open(path, errors="replace") as data:
+            for text in data:
+                if not text.startswith("C '"):
+                    continue
+                body, _, count = text.rstrip("\n").rpartition("' ")
+                fields = dict(FIELD.findall(body[2:]))
+                if "f" not in fields or "t" not in fields:
+                    sys.exit(f"{path}: unparsed coverage line: {text[:80]!r}")
+                key = (fields["t"], fields["f"], int(fields.get("l", 0)),
+                       int(fields.get("n", 0)), fields.get("o", ""))
+                hits, name = points.get(key, (0, ""))
+                points[key] = (hits + int(count), fields.get("o", ""))
+    return points
+
+
+def read_waivers(path):
+    waivers = {}
+    with open(path) as table:
+        for number, text in enumerate(table, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            place, _, reason = text.partition(" ")
+            if not reason.strip() or ":" not in place:
+                sys.exit(f"{path}:{number}: a waiver is 'file:line reason'")
+            file, _, line = place.rpartition(":")
+            waivers[(file, int(line))] = reason.strip()
+    return waivers
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--cover-points", required=True,
+                        help="file listing the cover points of the test plan, one name a line")
+    parser.add_argument("data", nargs="+")
+    args = parser.parse_args()
+
+    points = read_points(args.data)
+    waivers = read_waivers(args.waivers)
+    used = set()
+
+    totals = collections.Counter()
+    covered = collections.Counter()
+    missed = []
+    for (kind, file, line, column, comment), (hits, _) in sorted(points.items()):
+        if kind not in ("line", "branch") or not file.startswith("rtl/"):
+            continue
+        if (file, line) in waivers:
+            used.add((file, line))
+            continue
+        totals[kind] += 1
+        if hits:
+            covered[kind] += 1
+        else:
+            missed.append(f"{file}:{line} {kind} {comment}")
+
+    user_hits = collections.Counter()
+    for (kind, file, line, column, comment), (hits, _) in points.items():
+        if kind == "user" or comment.startswith("c_"):
+            user_hits[comment.split(".")[-1]] += hits
+    with open(args.cover_points) as names:
+        plan = [n.split()[0] for n in names if n.strip() and not n.startswith("#")]
+
+    if not totals["line"] or not totals["branch"]:
+        sys.exit("coverage: no RTL line or branch points in the data")
+
+    with open("coverage_missed.txt", "w") as out:
+        out.write("\n".join(missed) + "\n")
+    failed = False
+    for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
+        percent = 100.0 * covered[kind] / totals[kind]
+        verdict = "met" if percent >= target else "below target"
+        failed |= percent < target
+        print(f"coverage: {kind} {covered[kind]} of {totals[kind]} points, "
+              f"{percent:.1f}% (target {target:.0f}%), {verdict}")
+    for name in plan:
+        hits = user_hits.get(name, 0)
+        failed |= hits == 0
+        print(f"coverage: cover point {name} {'hit ' + str(hits) + ' times' if hits else 'never hit'}")
+    for place in sorted(set(waivers) - used):
+        print(f"coverage: waiver {place[0]}:{place[1]} matches no point")
+    print(f"coverage: {len(waivers)} waivers, unhit points listed in coverage_missed.txt")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
