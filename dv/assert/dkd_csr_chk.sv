@@ -18,7 +18,8 @@ module dkd_csr_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [   NCTX-1:0] mstatus_mie,
     input logic [ NCTX*2-1:0] priv,
-    input logic               csr_primary_we
+    input logic               csr_primary_we,
+    input logic               dbg_we
 );
 
   localparam logic [1:0] PrivM = 2'b11;
@@ -31,12 +32,12 @@ module dkd_csr_chk #(
   a_vector_align :
   assert property (@(posedge clk) disable iff (!rst_n) vector[3:0] == 4'd0);
   a_primary_we :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_primary_we |-> we);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_primary_we |-> we || dbg_we);
 
-  // the mpu numbers are not built, and u mode reaches only the counter shadows
-  a_mpu_illegal :
+  // the mpu numbers are m-mode read-write, and u mode reaches only the counter shadows
+  a_mpu_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_addr >= 12'h7D0 && rd_addr <= 12'h7EF |-> rd_illegal);
+      rd_priv == PrivM && rd_addr >= 12'h7D0 && rd_addr <= 12'h7EF |-> !rd_illegal);
   a_user_illegal :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_priv == PrivU && rd_addr[11:8] != 4'hC |-> rd_illegal);
@@ -76,5 +77,6 @@ bind dkd_csr dkd_csr_chk #(
     .mepc(mepc),
     .mstatus_mie(mstatus_mie),
     .priv(priv),
-    .csr_primary_we(csr_primary_we)
+    .csr_primary_we(csr_primary_we),
+    .dbg_we(dbg_we)
 );

@@ -89,6 +89,8 @@ module dkd_csr (
     end
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the region number is not needed to know the csr is an mpu one
   function automatic csr_mpu;
     input [11:0] number;
     begin
@@ -96,6 +98,7 @@ module dkd_csr (
               | (number[11:MpuIdxW] == MpuCfg0[11:MpuIdxW]);
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic csr_read_only;
     input [11:0] number;

@@ -181,11 +181,10 @@ module dkd_debug (
   wire item_bad = (sel_sel | sel_data) & ~ready[ctx];
 
   // memory word region, registers and unmapped addresses fail
-  wire [31:0] mem_byte_addr = {mem_addr_reg, 2'b00};
-  wire mem_itcm = mem_byte_addr[31:`DKD_ITCM_AW] == ItcmBase[31:`DKD_ITCM_AW];
-  wire mem_dtcm = mem_byte_addr[31:TcmAw] == DtcmBase[31:TcmAw];
-  wire mem_bus = (mem_byte_addr[31:`DKD_DEV_AW] == DevBase[31:`DKD_DEV_AW])
-                | (mem_byte_addr[31] == CacheBase[31]);
+  wire mem_itcm = mem_addr_reg[29:`DKD_ITCM_AW-2] == ItcmBase[31:`DKD_ITCM_AW];
+  wire mem_dtcm = mem_addr_reg[29:TcmAw-2] == DtcmBase[31:TcmAw];
+  wire mem_bus = (mem_addr_reg[29:`DKD_DEV_AW-2] == DevBase[31:`DKD_DEV_AW])
+               | (mem_addr_reg[29] == CacheBase[31]);
   wire mem_bad = sel_mem_data & ~(mem_itcm | mem_dtcm | mem_bus);
 
   // the long registers are reached only from apb

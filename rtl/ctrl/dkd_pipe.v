@@ -112,7 +112,38 @@ module dkd_pipe (
 
     // counter events
     output wire [  `DKD_NCTX-1:0] cnt_retire_pkt,
-    output wire [`DKD_NCTX*3-1:0] cnt_retire_ops
+    output wire [`DKD_NCTX*3-1:0] cnt_retire_ops,
+
+    // mpu checks
+    input  wire [`DKD_NCTX*(`DKD_XLEN-`DKD_MPU_GRAN)-1:0] mpu_fetch_addr,
+    output wire [                          `DKD_NCTX-1:0] mpu_fetch_fault,
+    input  wire [                          `DKD_MPU_ADDR] mpu_data_addr,
+    output wire [                          `DKD_NCTX-1:0] mpu_load_fault,
+    output wire [                          `DKD_NCTX-1:0] mpu_store_fault,
+    output wire [                          `DKD_NCTX-1:0] csr_pend,
+
+    // debug run control and triggers
+    input  wire [             `DKD_NCTX-1:0] fe_head_valid,
+    input  wire [          `DKD_NCTX*32-1:0] fe_head_pc,
+    input  wire [       `DKD_DBG_NBP*28-1:0] bp_addr,
+    input  wire [`DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask,
+    input  wire [             `DKD_NCTX-1:0] dbg_step,
+    input  wire [             `DKD_NCTX-1:0] dbg_cfg_ebreak,
+    input  wire [             `DKD_NCTX-1:0] dbg_cfg_stepie,
+    output wire [             `DKD_NCTX-1:0] halt_event,
+    output wire [           `DKD_NCTX*3-1:0] halt_code,
+    output wire [             `DKD_NCTX-1:0] ctx_quiet,
+    output wire [             `DKD_NCTX-1:0] trig_skip,
+    output wire [  `DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq,
+
+    // debug items of a halted context
+    input  wire                  item_valid,
+    input  wire [`DKD_CTX_W-1:0] item_ctx,
+    input  wire [          15:0] item_sel,
+    input  wire                  item_write,
+    input  wire [ `DKD_XLEN-1:0] item_wdata,
+    output wire [ `DKD_XLEN-1:0] item_rdata,
+    output wire                  item_err
 );
 
   localparam integer XLen = `DKD_XLEN;
@@ -134,6 +165,8 @@ module dkd_pipe (
   localparam integer ShamtW = 5;
   localparam integer MacSlot = 2;
   localparam integer LsSlot = 3;
+  localparam [15:0] SelAcc = {4'd0, `DKD_DBG_SEL_ACC};
+  localparam [15:0] SelCsr = `DKD_DBG_SEL_CSR;
 
   wire [NCtx-1:0] wb_kill_all;
   wire [NCtx-1:0] wb_kill_young;
@@ -206,10 +239,50 @@ module dkd_pipe (
   wire br_redirect;
   wire [XLen-1:0] br_next_pc;
 
-  // register bank writes
-  wire [NCtx*NSlot-1:0] bank_we;
-  wire [NCtx*NSlot*RegW-1:0] bank_waddr;
-  wire [NCtx*NSlot*XLen-1:0] bank_wdata;
+  // register bank writes, commits and the debug write of a halted context on port 0
+  wire [NCtx*NSlot-1:0] commit_bank_we;
+  wire [NCtx*NSlot*RegW-1:0] commit_bank_waddr;
+  wire [NCtx*NSlot*XLen-1:0] commit_bank_wdata;
+  reg [NCtx*NSlot-1:0] bank_we;
+  reg [NCtx*NSlot*RegW-1:0] bank_waddr;
+  reg [NCtx*NSlot*XLen-1:0] bank_wdata;
+
+  // debug items: registers, accumulator words and csrs
+  wire item_is_reg = item_sel[15:5] == 11'd0;
+  wire item_is_acc = item_sel[15:3] == SelAcc[15:3];
+  wire item_is_csr = item_sel[15:12] == SelCsr[15:12];
+  wire [AccIdxW-1:0] item_acc = item_sel[AccIdxW:1];
+  wire item_acc_high = item_sel[0];
+  wire [XLen-1:0] dbg_reg_rdata;
+  wire [NCtx*AccW-1:0] dbg_acc_all;
+  wire [AccW-1:0] dbg_acc_rdata = dbg_acc_all[item_ctx*AccW+:AccW];
+  wire [XLen-1:0] dbg_csr_rdata;
+  wire dbg_csr_illegal;
+  wire item_reg_we = item_write && item_is_reg;
+  wire item_acc_we = item_write && item_is_acc;
+  wire [AccW-1:0] item_acc_new = item_acc_high ? {item_wdata[AccW-XLen-1:0], dbg_acc_rdata[XLen-1:0]}
+      : {dbg_acc_rdata[AccW-1:XLen], item_wdata};
+
+  integer bank_index;
+
+  always @(*) begin
+    bank_we = commit_bank_we;
+    bank_waddr = commit_bank_waddr;
+    bank_wdata = commit_bank_wdata;
+    for (bank_index = 0; bank_index < NCtx; bank_index = bank_index + 1) begin
+      if (item_reg_we && (item_ctx == bank_index[CtxW-1:0])) begin
+        bank_we[bank_index*NSlot] = 1'b1;
+        bank_waddr[bank_index*NSlot*RegW+:RegW] = item_sel[RegW-1:0];
+        bank_wdata[bank_index*NSlot*XLen+:XLen] = item_wdata;
+      end
+    end
+  end
+
+  assign item_rdata = item_is_reg ? dbg_reg_rdata
+      : item_is_acc ? (item_acc_high ? {{(2 * XLen - AccW) {1'b0}}, dbg_acc_rdata[AccW-1:XLen]}
+                                     : dbg_acc_rdata[XLen-1:0])
+      : item_is_csr ? dbg_csr_rdata : {XLen{1'b0}};
+  assign item_err = item_valid && !(item_is_reg || item_is_acc || (item_is_csr && !dbg_csr_illegal));
 
   // forwarding sources
   wire [NCtx*NSlot-1:0] hold_valid;
@@ -257,6 +330,10 @@ module dkd_pipe (
       .bank_we      (bank_we),
       .bank_waddr   (bank_waddr),
       .bank_wdata   (bank_wdata),
+      .dbg_rd_valid (item_valid && item_is_reg),
+      .dbg_rd_ctx   (item_ctx),
+      .dbg_rd_addr  (item_sel[RegW-1:0]),
+      .dbg_rd_data  (dbg_reg_rdata),
       .ex2_fwd_valid(ex2_fwd_valid),
       .ex2_fwd_ctx  (ex2_ctx[0+:NAlu*CtxW]),
       .ex2_fwd_rd   (ex2_alu_rd),
@@ -419,9 +496,26 @@ module dkd_pipe (
   wire csr_rd_write;
   wire [XLen-1:0] csr_rdata;
   wire csr_illegal;
-  wire [NCtx-1:0] acc_we;
-  wire [NCtx*AccIdxW-1:0] acc_waddr;
-  wire [NCtx*AccW-1:0] acc_wdata;
+  wire [NCtx-1:0] commit_acc_we;
+  wire [NCtx*AccIdxW-1:0] commit_acc_waddr;
+  wire [NCtx*AccW-1:0] commit_acc_wdata;
+  reg [NCtx-1:0] acc_we;
+  reg [NCtx*AccIdxW-1:0] acc_waddr;
+  reg [NCtx*AccW-1:0] acc_wdata;
+  integer acc_index;
+
+  always @(*) begin
+    acc_we = commit_acc_we;
+    acc_waddr = commit_acc_waddr;
+    acc_wdata = commit_acc_wdata;
+    for (acc_index = 0; acc_index < NCtx; acc_index = acc_index + 1) begin
+      if (item_acc_we && (item_ctx == acc_index[CtxW-1:0])) begin
+        acc_we[acc_index] = 1'b1;
+        acc_waddr[acc_index*AccIdxW+:AccIdxW] = item_acc;
+        acc_wdata[acc_index*AccW+:AccW] = item_acc_new;
+      end
+    end
+  end
 
   dkd_pipe_ex2 u_pipe_ex2 (
       .clk(clk),
@@ -459,6 +553,8 @@ module dkd_pipe (
       .acc_we(acc_we),
       .acc_waddr(acc_waddr),
       .acc_wdata(acc_wdata),
+      .dbg_acc_index(item_acc),
+      .dbg_acc_data(dbg_acc_all),
       .hold_acc_valid(hold_acc_valid),
       .hold_acc(hold_acc),
       .hold_acc_data(hold_acc_data),
@@ -549,7 +645,19 @@ module dkd_pipe (
       .ctx_level        (ctx_level),
       .ctx_irq_en       (ctx_irq_en),
       .csr_primary_we   (csr_primary_we),
-      .csr_primary_wdata(csr_primary_wdata)
+      .csr_primary_wdata(csr_primary_wdata),
+      .dbg_valid        (item_valid && item_is_csr),
+      .dbg_ctx          (item_ctx),
+      .dbg_addr         (item_sel[CsrNumW-1:0]),
+      .dbg_write        (item_write),
+      .dbg_wdata        (item_wdata),
+      .dbg_rdata        (dbg_csr_rdata),
+      .dbg_illegal      (dbg_csr_illegal),
+      .mpu_fetch_addr   (mpu_fetch_addr),
+      .mpu_fetch_fault  (mpu_fetch_fault),
+      .mpu_data_addr    (mpu_data_addr),
+      .mpu_load_fault   (mpu_load_fault),
+      .mpu_store_fault  (mpu_store_fault)
   );
 
   // wb
@@ -573,6 +681,7 @@ module dkd_pipe (
   wire [NCtx*XLen-1:0] rt_div_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NCtx-1:0] trap_busy;
+  reg [NCtx-1:0] stage_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   // a stage reads only some fields of the uop
   wire [UopW-1:0] is_uop2 = is_uop[MacSlot*UopW+:UopW];
@@ -669,12 +778,12 @@ module dkd_pipe (
       .trap_irq_level(trap_irq_level),
       .mret_valid(mret_valid),
       .mret_ctx(mret_ctx),
-      .bank_we(bank_we),
-      .bank_waddr(bank_waddr),
-      .bank_wdata(bank_wdata),
-      .acc_we(acc_we),
-      .acc_waddr(acc_waddr),
-      .acc_wdata(acc_wdata),
+      .bank_we(commit_bank_we),
+      .bank_waddr(commit_bank_waddr),
+      .bank_wdata(commit_bank_wdata),
+      .acc_we(commit_acc_we),
+      .acc_waddr(commit_acc_waddr),
+      .acc_wdata(commit_acc_wdata),
       .hold_valid(hold_valid),
       .hold_rd(hold_rd),
       .hold_seq(hold_seq),
@@ -692,6 +801,20 @@ module dkd_pipe (
       .wb_kill_seq(wb_kill_seq),
       .wb_busy(wb_busy),
       .trap_busy(trap_busy),
+      .csr_pend(csr_pend),
+      .stage_busy(stage_busy),
+      .fe_head_valid(fe_head_valid),
+      .fe_head_pc(fe_head_pc),
+      .bp_addr(bp_addr),
+      .bp_mask(bp_mask),
+      .dbg_step(dbg_step),
+      .dbg_cfg_ebreak(dbg_cfg_ebreak),
+      .dbg_cfg_stepie(dbg_cfg_stepie),
+      .halt_event(halt_event),
+      .halt_code(halt_code),
+      .ctx_quiet(ctx_quiet),
+      .trig_skip(trig_skip),
+      .trig_skip_seq(trig_skip_seq),
       .cnt_retire_pkt(cnt_retire_pkt),
       .cnt_retire_ops(cnt_retire_ops),
       .rt_valid(rt_valid),
@@ -713,7 +836,6 @@ module dkd_pipe (
   );
 
   // context has a packet between rd and wb, in hold, waiting or with a csr update queued
-  reg [NCtx-1:0] stage_busy;
 
   integer busy_slot;
 

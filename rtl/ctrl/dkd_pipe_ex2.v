@@ -45,12 +45,14 @@ module dkd_pipe_ex2 (
     input  wire                   csr_illegal,
 
     // accumulator writes and hold registers
-    input wire [                  `DKD_NCTX-1:0] acc_we,
-    input wire [`DKD_NCTX*$clog2(`DKD_NACC)-1:0] acc_waddr,
-    input wire [       `DKD_NCTX*`DKD_ACC_W-1:0] acc_wdata,
-    input wire [                  `DKD_NCTX-1:0] hold_acc_valid,
-    input wire [`DKD_NCTX*$clog2(`DKD_NACC)-1:0] hold_acc,
-    input wire [       `DKD_NCTX*`DKD_ACC_W-1:0] hold_acc_data,
+    input  wire [                  `DKD_NCTX-1:0] acc_we,
+    input  wire [`DKD_NCTX*$clog2(`DKD_NACC)-1:0] acc_waddr,
+    input  wire [       `DKD_NCTX*`DKD_ACC_W-1:0] acc_wdata,
+    input  wire [          $clog2(`DKD_NACC)-1:0] dbg_acc_index,
+    output wire [       `DKD_NCTX*`DKD_ACC_W-1:0] dbg_acc_data,
+    input  wire [                  `DKD_NCTX-1:0] hold_acc_valid,
+    input  wire [`DKD_NCTX*$clog2(`DKD_NACC)-1:0] hold_acc,
+    input  wire [       `DKD_NCTX*`DKD_ACC_W-1:0] hold_acc_data,
 
     // wb stage
     output wire [           `DKD_NSLOT-1:0] wb_valid,
@@ -174,13 +176,15 @@ module dkd_pipe_ex2 (
   generate
     for (bank = 0; bank < NCtx; bank = bank + 1) begin : g_acc
       dkd_accbank u_accbank (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .rd_index(ex2_acc),
-          .rd_data (acc_rdata[bank*AccW+:AccW]),
-          .wr_en   (acc_we[bank]),
-          .wr_index(acc_waddr[bank*AccIdxW+:AccIdxW]),
-          .wr_data (acc_wdata[bank*AccW+:AccW])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .rd_index (ex2_acc),
+          .rd_data  (acc_rdata[bank*AccW+:AccW]),
+          .wr_en    (acc_we[bank]),
+          .wr_index (acc_waddr[bank*AccIdxW+:AccIdxW]),
+          .wr_data  (acc_wdata[bank*AccW+:AccW]),
+          .dbg_index(dbg_acc_index),
+          .dbg_data (dbg_acc_data[bank*AccW+:AccW])
       );
     end
   endgenerate
@@ -253,6 +257,12 @@ module dkd_pipe_ex2 (
           exc3   = ls_ex2_fault;
           cause3 = ls_ex2_cause;
           tval3  = ls_ex2_tval;
+        end
+        // the whole-cache operations are for m mode, the others are checked as stores
+        `DKD_FU_CMO: begin
+          exc3   = (user_mode && (ex2_op3 >= `DKD_CMO_ALL_FIRST)) || ls_ex2_fault;
+          cause3 = ls_ex2_fault ? ls_ex2_cause : `DKD_EXC_ILLEGAL;
+          tval3  = ls_ex2_fault ? ls_ex2_tval : {XLen{1'b0}};
         end
         default: exc3 = 1'b0;
       endcase

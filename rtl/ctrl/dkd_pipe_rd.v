@@ -28,6 +28,12 @@ module dkd_pipe_rd (
     input wire [        `DKD_NCTX*`DKD_NSLOT*5-1:0] bank_waddr,
     input wire [`DKD_NCTX*`DKD_NSLOT*`DKD_XLEN-1:0] bank_wdata,
 
+    // debug read of a halted context on its port 0
+    input  wire                  dbg_rd_valid,
+    input  wire [`DKD_CTX_W-1:0] dbg_rd_ctx,
+    input  wire [           4:0] dbg_rd_addr,
+    output wire [ `DKD_XLEN-1:0] dbg_rd_data,
+
     // forwarding sources
     input wire [                               1:0] ex2_fwd_valid,
     input wire [                  2*`DKD_CTX_W-1:0] ex2_fwd_ctx,
@@ -238,8 +244,13 @@ module dkd_pipe_rd (
           end
         end
       end
+      if (dbg_rd_valid && (dbg_rd_ctx == addr_ctx[CtxW-1:0])) begin
+        bank_raddr[addr_ctx*NPort*RegW+:RegW] = dbg_rd_addr;
+      end
     end
   end
+
+  assign dbg_rd_data = bank_rdata[{dbg_rd_ctx, {$clog2(NPort) {1'b0}}}*XLen+:XLen];
 
   genvar bank;
   generate

@@ -99,6 +99,19 @@ module dkd_trap_ctx #(
     input wire [`DKD_PRIO_W-1:0] ctx_level,
     input wire                   csr_pend,
 
+    // debug
+    input  wire                  stage_busy,
+    input  wire                  head_valid,
+    input  wire                  head_bp,
+    input  wire                  dbg_step,
+    input  wire                  dbg_cfg_ebreak,
+    input  wire                  dbg_cfg_stepie,
+    output wire                  halt_event,
+    output wire [           2:0] halt_code,
+    output wire                  ctx_quiet,
+    output wire                  trig_skip,
+    output wire [`DKD_SEQ_W-1:0] trig_skip_seq,
+
     // requests to the shared csr ports
     output wire                    trap_req_new,
     output wire [`DKD_CAUSE_W-1:0] trap_req_cause,
@@ -186,6 +199,8 @@ module dkd_trap_ctx #(
   localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
   localparam [CodeW-1:0] CodeSched = `DKD_IRQ_CODE_SCHED;
   localparam [CodeW-1:0] CodeBuserr = `DKD_IRQ_CODE_BUSERR;
+  localparam [11:0] MpuAddrCsr = `DKD_CSR_MPUADDR0;
+  localparam [11:0] MpuCfgCsr = `DKD_CSR_MPUCFG0;
 
   // seq is younger than ref when (seq - ref) mod 16 lies in 1..8
   function automatic younger;
@@ -232,6 +247,12 @@ module dkd_trap_ctx #(
   reg div_committed_reg;
   reg [RegW-1:0] div_rd_reg;
   reg [SeqW-1:0] div_seq_reg;
+  reg step_reg;
+  reg step_issued_reg;
+  reg step_done_reg;
+  reg bp_skip_reg;
+  reg trig_skip_reg;
+  reg [SeqW-1:0] trig_skip_seq_reg;
 
   // wb slots of this context, all of one packet
   wire [NSlot-1:0] slot_hit;
@@ -285,11 +306,21 @@ module dkd_trap_ctx #(
   wire take_sched = loc_sched && mie[`DKD_MIE_SCHED];
   wire take_buserr = loc_buserr && mie[`DKD_MIE_BUSERR];
   wire take_ext = irq_req && mie[`DKD_MIE_MEIE];
-  wire want_irq = global_en && (take_sched || take_buserr || take_ext);
+  // a step takes interrupts only with stepie, and none once it is over
+  wire irq_masked = step_reg && (!dbg_cfg_stepie || step_done_reg);
+  wire want_irq = global_en && (take_sched || take_buserr || take_ext) && !irq_masked;
   wire running = (ctx_state == `DKD_CST_RUN) && !stopped_reg;
   wire want_irq_run = want_irq && running;
+
+  // a breakpoint holds its packet in mg until every older packet has left wb
+  wire step_hold = step_reg && (step_issued_reg || step_done_reg);
+  wire bp_hit = head_valid && head_bp && !bp_skip_reg && !split_open_reg && running && !step_hold;
+  wire drained = !stage_busy && !hold_pkt_reg && !wait_reg && !csr_pend;
+  wire bp_halt = bp_hit && drained;
+
   // a context asleep in wfi has nothing in flight, so its halt is taken like a running one
-  wire want_halt = halt_req && ((ctx_state == `DKD_CST_RUN) || (ctx_state == `DKD_CST_WFI));
+  wire awake_or_wfi = (ctx_state == `DKD_CST_RUN) || (ctx_state == `DKD_CST_WFI);
+  wire want_halt = ((halt_req || step_done_reg) && awake_or_wfi) || bp_halt;
   wire hold_req = want_irq_run || want_halt;
   wire local_irq = take_sched || take_buserr;
   wire [CodeW-1:0] code = take_sched ? CodeSched : take_buserr ? CodeBuserr : irq_code;
@@ -316,16 +347,26 @@ module dkd_trap_ctx #(
   wire wait_after = wait_new || (wait_reg && !done_now);
   wire complete = (wb_any || done_now) && last_seen && !wait_after && !exc_now;
 
+  wire [CauseW-1:0] exc_cause = exc_wb ? wb_cause : ls_wb_cause;
+  wire [XLen-1:0] exc_tval = exc_wb ? wb_tval : ls_wb_tval;
+  wire [XLen-1:0] exc_pc = wb_any ? pkt_pc : hold_pc_reg;
+
+  // a watchpoint hit, or ebreak when debug takes it, halts instead of trapping
+  wire exc_watch = exc_cause == `DKD_EXC_DBG_WATCH;
+  wire dbg_exc = exc_watch || ((exc_cause == `DKD_EXC_BREAK) && dbg_cfg_ebreak);
+
   // one event per cycle, in this order
   wire ev_start = sched_start_valid;
   wire ev_irq = !ev_start && ((take_now && want_irq_run) || (wake && want_irq));
   wire ev_halt = !ev_start && take_now && !want_irq_run;
   wire ev_wake = !ev_start && wake && !want_irq;
   wire quiet = !ev_start && !take_now && !wake;
-  wire ev_trap = quiet && exc_now;
+  wire ev_trap = quiet && exc_now && !dbg_exc;
+  // a context woken from wfi has nothing at wb, so wake is left out to keep halt_done off the wake path
+  wire ev_dhalt = !ev_start && !take_now && exc_now && dbg_exc;
   wire ev_commit = quiet && complete;
   wire ev_wait = quiet && wait_new && !exc_now;
-  wire kill_ctx = ev_start || ev_irq || ev_halt || ev_wake || ev_trap;
+  wire kill_ctx = ev_start || ev_irq || ev_halt || ev_wake || ev_trap || ev_dhalt;
 
   // committed packet
   wire [SeqW-1:0] cm_pkt_seq = wb_any ? pkt_seq : hold_seq_reg;
@@ -336,15 +377,16 @@ module dkd_trap_ctx #(
   wire eff_fencei = s3_hit ? wb_fencei : hold_s3_reg && hold_fencei_reg;
   wire eff_csr_we = s3_hit ? wb_csr_we : hold_s3_reg && hold_csr_we_reg;
   wire [CsrNumW-1:0] eff_csr_addr = s3_hit ? wb_csr_addr : hold_csr_addr_reg;
+  // an mpu write refetches the next packet, so that its fetch sees the new regions
+  wire eff_mpu_we = eff_csr_we && ((eff_csr_addr[CsrNumW-1:4] == MpuAddrCsr[CsrNumW-1:4])
+                                 || (eff_csr_addr[CsrNumW-1:4] == MpuCfgCsr[CsrNumW-1:4]));
+  wire eff_refetch = eff_fencei || eff_mpu_we;
   wire [XLen-1:0] eff_csr_wdata = s3_hit ? wb_csr_wdata : hold_csr_wdata_reg;
   wire [XLen-1:0] eff_next_pc = s3_hit ? wb_next_pc
       : hold_s3_reg ? hold_next_pc_reg : cm_pkt_pc + PktBytes;
   wire [XLen-1:0] cm_next_pc = eff_mret ? {mepc[XLen-1:AlignW], {AlignW{1'b0}}} : eff_next_pc;
 
   // trap entry
-  wire [CauseW-1:0] exc_cause = exc_wb ? wb_cause : ls_wb_cause;
-  wire [XLen-1:0] exc_tval = exc_wb ? wb_tval : ls_wb_tval;
-  wire [XLen-1:0] exc_pc = wb_any ? pkt_pc : hold_pc_reg;
   wire [XLen-1:0] entry_vector = ev_irq ? irq_vector : vec_base;
 
   // register writes by position
@@ -403,7 +445,7 @@ module dkd_trap_ctx #(
   assign res_ack = div_write;
 
   // flush and redirect
-  wire wb_young = ev_wait || (ev_commit && (eff_mret || eff_fencei));
+  wire wb_young = ev_wait || (ev_commit && (eff_mret || eff_refetch));
   wire wb_flush = kill_ctx || wb_young;
   wire br_flush = !wb_flush && br_valid && (br_ctx == CtxId) && br_mispredict;
   reg [XLen-1:0] redirect_pc;
@@ -415,11 +457,13 @@ module dkd_trap_ctx #(
       redirect_pc = entry_vector;
     end else if (ev_halt || ev_wake) begin
       redirect_pc = ctx_pc_reg;
+    end else if (ev_dhalt) begin
+      redirect_pc = exc_pc;
     end else if (ev_wait) begin
       redirect_pc = pkt_pc + PktBytes;
     end else if (ev_commit && eff_mret) begin
       redirect_pc = cm_next_pc;
-    end else if (ev_commit && eff_fencei) begin
+    end else if (ev_commit && eff_refetch) begin
       redirect_pc = cm_pkt_pc + PktBytes;
     end else begin
       redirect_pc = br_next_pc;
@@ -498,15 +542,62 @@ module dkd_trap_ctx #(
       end
       if (ev_start || wake) begin
         stopped_reg <= 1'b0;
-      end else if (ev_halt || (ev_commit && eff_wfi)) begin
+      end else if (ev_halt || ev_dhalt || (ev_commit && eff_wfi)) begin
         stopped_reg <= 1'b1;
       end
       if (ev_start) begin
         ctx_pc_reg <= sched_start_pc;
+      end else if (ev_dhalt) begin
+        ctx_pc_reg <= exc_pc;
       end else if (ev_irq || ev_trap) begin
         ctx_pc_reg <= entry_vector;
       end else if (ev_commit) begin
         ctx_pc_reg <= cm_next_pc;
+      end
+    end
+  end
+
+  // step: one packet issues, and the halt follows its commit, trap or the entry of an interrupt
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg <= 1'b0;
+      step_issued_reg <= 1'b0;
+      step_done_reg <= 1'b0;
+    end else if (dbg_step) begin
+      step_reg <= 1'b1;
+      step_issued_reg <= 1'b0;
+      step_done_reg <= 1'b0;
+    end else if (ev_halt || ev_dhalt) begin
+      step_reg <= 1'b0;
+      step_issued_reg <= 1'b0;
+      step_done_reg <= 1'b0;
+    end else if (step_reg) begin
+      if (issue_ctx && issue_last && !issue_killed) begin
+        step_issued_reg <= 1'b1;
+      end
+      if (ev_commit || ev_trap || ev_irq) begin
+        step_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // the first packet after a resume or step skips the triggers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bp_skip_reg <= 1'b0;
+      trig_skip_reg <= 1'b0;
+      trig_skip_seq_reg <= {SeqW{1'b0}};
+    end else begin
+      if (ev_start) begin
+        bp_skip_reg <= 1'b1;
+      end else if ((issue_ctx && !issue_killed) || kill_ctx) begin
+        bp_skip_reg <= 1'b0;
+      end
+      if (kill_ctx || ev_commit) begin
+        trig_skip_reg <= 1'b0;
+      end else if (bp_skip_reg && issue_ctx && issue_first && !issue_killed) begin
+        trig_skip_reg <= 1'b1;
+        trig_skip_seq_reg <= issue_seq;
       end
     end
   end
@@ -660,8 +751,8 @@ module dkd_trap_ctx #(
   assign cm_valid = ev_commit;
   assign cm_seq = cm_pkt_seq;
   assign irq_ack = ev_irq && !local_irq;
-  assign irq_hold = hold_req || stopped_reg || wait_reg;
-  assign halt_done = ev_halt;
+  assign irq_hold = hold_req || stopped_reg || wait_reg || bp_hit || step_hold;
+  assign halt_done = ev_halt || ev_dhalt;
   assign wfi_sleep = ev_commit && eff_wfi;
   assign ctx_pc = ctx_pc_reg;
   assign cnt_retire_pkt = ev_commit;
@@ -684,5 +775,19 @@ module dkd_trap_ctx #(
   assign rt_div_we = div_write;
   assign rt_div_rd = res_rd;
   assign rt_div_data = res_data;
+
+  // debug
+  localparam [2:0] CodeReq = `DKD_DBG_CAUSE_REQ;
+  localparam [2:0] CodeStep = `DKD_DBG_CAUSE_STEP;
+  localparam [2:0] CodeBp = `DKD_DBG_CAUSE_BP;
+  localparam [2:0] CodeWp = `DKD_DBG_CAUSE_WP;
+  localparam [2:0] CodeEbreak = `DKD_DBG_CAUSE_EBREAK;
+
+  assign halt_event = ev_halt || ev_dhalt;
+  assign halt_code = ev_dhalt ? (exc_watch ? CodeWp : CodeEbreak)
+                   : step_done_reg ? CodeStep : bp_halt ? CodeBp : CodeReq;
+  assign ctx_quiet = !div_valid_reg && drained;
+  assign trig_skip = trig_skip_reg;
+  assign trig_skip_seq = trig_skip_seq_reg;
 
 endmodule

@@ -99,8 +99,11 @@ module dkd_fetch (
   wire p_ras_pop;
   wire [PktAw-1:0] p_ras_push_addr;
   wire p_f2_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the mpu checks 32-byte granules
   wire [PktAw-1:0] p_f2_addr;
   wire [PktAw-1:0] s_f2_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`DKD_CTX_W-1:0] p_f2_ctx;
   wire p_pb_busy;
   wire [`DKD_CTX_W-1:0] p_pb_ctx;

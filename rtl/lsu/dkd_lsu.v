@@ -19,7 +19,7 @@ module dkd_lsu (
     input wire                  ls_primary,
 
     // protection and watchpoints of the ex1 access
-    output wire [                      31:0] ls_ex1_addr,
+    output wire [             `DKD_MPU_ADDR] mpu_data_addr,
     input  wire [             `DKD_NCTX-1:0] mpu_load_fault,
     input  wire [             `DKD_NCTX-1:0] mpu_store_fault,
     input  wire [       `DKD_DBG_NWP*30-1:0] wp_addr,
@@ -246,7 +246,7 @@ module dkd_lsu (
   always @* begin
     ex1_watch = 1'b0;
     for (w = 0; w < `DKD_DBG_NWP; w = w + 1) begin
-      if (wp_mask[w*Ctx+ls_ctx] && (wp_addr[w*30+:30] == ex1_addr[31:2])
+      if (wp_mask[w*Ctx+{30'd0, ls_ctx}] && (wp_addr[w*30+:30] == ex1_addr[31:2])
           && ((ex1_load && wp_load[w]) || (ex1_store_side && !ls_cmo && wp_store[w]))) begin
         ex1_watch = !ex1_skip;
       end
@@ -354,7 +354,7 @@ module dkd_lsu (
       .data  (ex2_load_data)
   );
 
-  assign ls_ex1_addr  = ex1_addr;
+  assign mpu_data_addr = ex1_addr[`DKD_MPU_ADDR];
   assign ls_ex2_valid = ex2_valid_reg;
   assign ls_ex2_done  = ex2_load_done | ex2_store_done | (ex2_valid_reg & ex2_cmo_reg);
   assign ls_ex2_wait  = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait;

@@ -88,215 +88,234 @@ module dkd_top (
 );
 
   // frontend to merge
-  wire [                      `DKD_NCTX-1:0] fe_head_valid;
-  wire [                   `DKD_NCTX*32-1:0] fe_head_pc;
-  wire [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop;
-  wire [                      `DKD_NCTX-1:0] fe_head_pred_taken;
-  wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc;
-  wire [          `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info;
-  wire [                      `DKD_NCTX-1:0] mg_head_pop;
-  wire [                      `DKD_NCTX-1:0] fe_redirect_valid;
-  wire [                   `DKD_NCTX*32-1:0] fe_redirect_pc;
+  wire [                          `DKD_NCTX-1:0] fe_head_valid;
+  wire [                       `DKD_NCTX*32-1:0] fe_head_pc;
+  wire [    `DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop;
+  wire [                          `DKD_NCTX-1:0] fe_head_pred_taken;
+  wire [                       `DKD_NCTX*32-1:0] fe_head_pred_pc;
+  wire [              `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info;
+  wire [                          `DKD_NCTX-1:0] mg_head_pop;
+  wire [                          `DKD_NCTX-1:0] fe_redirect_valid;
+  wire [                       `DKD_NCTX*32-1:0] fe_redirect_pc;
 
   // branch prediction update
-  wire                                       bp_upd_valid;
-  wire [                     `DKD_CTX_W-1:0] bp_upd_ctx;
-  wire [                               31:0] bp_upd_pc;
-  wire                                       bp_upd_taken;
-  wire [                               31:0] bp_upd_target;
-  wire                                       bp_upd_is_call;
-  wire                                       bp_upd_is_ret;
-  wire                                       bp_upd_is_cond;
-  wire                                       bp_upd_mispredict;
-  wire [                    `DKD_PRED_W-1:0] bp_upd_info;
+  wire                                           bp_upd_valid;
+  wire [                         `DKD_CTX_W-1:0] bp_upd_ctx;
+  wire [                                   31:0] bp_upd_pc;
+  wire                                           bp_upd_taken;
+  wire [                                   31:0] bp_upd_target;
+  wire                                           bp_upd_is_call;
+  wire                                           bp_upd_is_ret;
+  wire                                           bp_upd_is_cond;
+  wire                                           bp_upd_mispredict;
+  wire [                        `DKD_PRED_W-1:0] bp_upd_info;
 
   // issue bundle
-  wire [                     `DKD_NSLOT-1:0] is_valid;
-  wire [          `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx;
-  wire [                   `DKD_NSLOT*2-1:0] is_pos;
-  wire [          `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop;
-  wire [                  `DKD_NSLOT*32-1:0] is_pc;
-  wire [          `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq;
-  wire [                     `DKD_NSLOT-1:0] is_first;
-  wire [                     `DKD_NSLOT-1:0] is_last;
-  wire [                   `DKD_NSLOT*3-1:0] is_npos;
-  wire [                     `DKD_NSLOT-1:0] is_pred_taken;
-  wire [                  `DKD_NSLOT*32-1:0] is_pred_pc;
-  wire [         `DKD_NSLOT*`DKD_PRED_W-1:0] is_pred_info;
+  wire [                         `DKD_NSLOT-1:0] is_valid;
+  wire [              `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx;
+  wire [                       `DKD_NSLOT*2-1:0] is_pos;
+  wire [              `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop;
+  wire [                      `DKD_NSLOT*32-1:0] is_pc;
+  wire [              `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq;
+  wire [                         `DKD_NSLOT-1:0] is_first;
+  wire [                         `DKD_NSLOT-1:0] is_last;
+  wire [                       `DKD_NSLOT*3-1:0] is_npos;
+  wire [                         `DKD_NSLOT-1:0] is_pred_taken;
+  wire [                      `DKD_NSLOT*32-1:0] is_pred_pc;
+  wire [             `DKD_NSLOT*`DKD_PRED_W-1:0] is_pred_info;
 
   // flush and hazards
-  wire [                      `DKD_NCTX-1:0] fl_kill_all;
-  wire [                      `DKD_NCTX-1:0] fl_kill_young;
-  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq;
-  wire [                   `DKD_NCTX*32-1:0] wb_busy;
-  wire [                      `DKD_NCTX-1:0] ctx_serial_busy;
-  wire [                      `DKD_NCTX-1:0] irq_hold;
-  wire [                      `DKD_NCTX-1:0] div_busy;
-  wire [                    `DKD_NCTX*3-1:0] sb_free_cnt;
+  wire [                          `DKD_NCTX-1:0] fl_kill_all;
+  wire [                          `DKD_NCTX-1:0] fl_kill_young;
+  wire [               `DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq;
+  wire [                       `DKD_NCTX*32-1:0] wb_busy;
+  wire [                          `DKD_NCTX-1:0] ctx_serial_busy;
+  wire [                          `DKD_NCTX-1:0] irq_hold;
+  wire [                          `DKD_NCTX-1:0] div_busy;
+  wire [                        `DKD_NCTX*3-1:0] sb_free_cnt;
   /* verilator lint_off UNUSEDSIGNAL */
   // store buffer state for create and exit, which the scheduler does not have yet
-  wire [                      `DKD_NCTX-1:0] sb_empty;
-  wire [                      `DKD_NCTX-1:0] dev_wr_idle;
+  wire [                          `DKD_NCTX-1:0] sb_empty;
+  wire [                          `DKD_NCTX-1:0] dev_wr_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // load/store request and response
-  wire                                       ls_valid;
-  wire [                     `DKD_CTX_W-1:0] ls_ctx;
-  wire [                     `DKD_SEQ_W-1:0] ls_seq;
-  wire [                      `DKD_OP_W-1:0] ls_op;
-  wire                                       ls_cmo;
-  wire [                               31:0] ls_base;
-  wire [                               31:0] ls_imm;
-  wire [                               31:0] ls_wdata;
-  wire                                       ls_primary;
-  wire                                       ls_ex2_valid;
-  wire                                       ls_ex2_done;
-  wire [                               31:0] ls_ex2_rdata;
-  wire                                       ls_ex2_wait;
-  wire                                       ls_ex2_fault;
-  wire [                   `DKD_CAUSE_W-1:0] ls_ex2_cause;
-  wire [                               31:0] ls_ex2_tval;
-  wire [                      `DKD_NCTX-1:0] ls_wb_done;
-  wire [                   `DKD_NCTX*32-1:0] ls_wb_rdata;
-  wire [                      `DKD_NCTX-1:0] ls_wb_fault;
-  wire [         `DKD_NCTX*`DKD_CAUSE_W-1:0] ls_wb_cause;
-  wire [                   `DKD_NCTX*32-1:0] ls_wb_tval;
-  wire [                      `DKD_NCTX-1:0] ls_wb_irrevocable;
-  wire [                      `DKD_NCTX-1:0] ls_wb_go;
-  wire [                      `DKD_NCTX-1:0] cm_valid;
-  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq;
+  wire                                           ls_valid;
+  wire [                         `DKD_CTX_W-1:0] ls_ctx;
+  wire [                         `DKD_SEQ_W-1:0] ls_seq;
+  wire [                          `DKD_OP_W-1:0] ls_op;
+  wire                                           ls_cmo;
+  wire [                                   31:0] ls_base;
+  wire [                                   31:0] ls_imm;
+  wire [                                   31:0] ls_wdata;
+  wire                                           ls_primary;
+  wire                                           ls_ex2_valid;
+  wire                                           ls_ex2_done;
+  wire [                                   31:0] ls_ex2_rdata;
+  wire                                           ls_ex2_wait;
+  wire                                           ls_ex2_fault;
+  wire [                       `DKD_CAUSE_W-1:0] ls_ex2_cause;
+  wire [                                   31:0] ls_ex2_tval;
+  wire [                          `DKD_NCTX-1:0] ls_wb_done;
+  wire [                       `DKD_NCTX*32-1:0] ls_wb_rdata;
+  wire [                          `DKD_NCTX-1:0] ls_wb_fault;
+  wire [             `DKD_NCTX*`DKD_CAUSE_W-1:0] ls_wb_cause;
+  wire [                       `DKD_NCTX*32-1:0] ls_wb_tval;
+  wire [                          `DKD_NCTX-1:0] ls_wb_irrevocable;
+  wire [                          `DKD_NCTX-1:0] ls_wb_go;
+  wire [                          `DKD_NCTX-1:0] cm_valid;
+  wire [               `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq;
 
   // device and system register paths
-  wire                                       dr_valid;
-  wire                                       dr_ready;
-  wire [                     `DKD_CTX_W-1:0] dr_ctx;
-  wire                                       dr_primary;
-  wire [                               31:0] dr_addr;
-  wire [                                1:0] dr_size;
-  wire                                       drr_valid;
-  wire [                     `DKD_CTX_W-1:0] drr_ctx;
-  wire [                               31:0] drr_data;
-  wire                                       drr_err;
-  wire                                       dw_valid;
-  wire                                       dw_ready;
-  wire [                     `DKD_CTX_W-1:0] dw_ctx;
-  wire [                               31:0] dw_addr;
-  wire [                                1:0] dw_size;
-  wire [                               31:0] dw_data;
-  wire [                                3:0] dw_strb;
-  wire                                       dwr_valid;
-  wire [                     `DKD_CTX_W-1:0] dwr_ctx;
-  wire                                       dwr_err;
-  wire                                       sr_valid;
-  wire                                       sr_ready;
-  wire                                       sr_write;
-  wire [                    `DKD_SYS_AW-1:0] sr_addr;
-  wire [                               31:0] sr_wdata;
-  wire [                                3:0] sr_strb;
-  wire                                       sr_rvalid;
-  wire [                               31:0] sr_rdata;
-  wire                                       sr_err;
-  wire                                       buserr_set;
-  wire [                     `DKD_CTX_W-1:0] buserr_ctx;
-  wire [                               31:0] buserr_addr;
+  wire                                           dr_valid;
+  wire                                           dr_ready;
+  wire [                         `DKD_CTX_W-1:0] dr_ctx;
+  wire                                           dr_primary;
+  wire [                                   31:0] dr_addr;
+  wire [                                    1:0] dr_size;
+  wire                                           drr_valid;
+  wire [                         `DKD_CTX_W-1:0] drr_ctx;
+  wire [                                   31:0] drr_data;
+  wire                                           drr_err;
+  wire                                           dw_valid;
+  wire                                           dw_ready;
+  wire [                         `DKD_CTX_W-1:0] dw_ctx;
+  wire [                                   31:0] dw_addr;
+  wire [                                    1:0] dw_size;
+  wire [                                   31:0] dw_data;
+  wire [                                    3:0] dw_strb;
+  wire                                           dwr_valid;
+  wire [                         `DKD_CTX_W-1:0] dwr_ctx;
+  wire                                           dwr_err;
+  wire                                           sr_valid;
+  wire                                           sr_ready;
+  wire                                           sr_write;
+  wire [                        `DKD_SYS_AW-1:0] sr_addr;
+  wire [                                   31:0] sr_wdata;
+  wire [                                    3:0] sr_strb;
+  wire                                           sr_rvalid;
+  wire [                                   31:0] sr_rdata;
+  wire                                           sr_err;
+  wire                                           buserr_set;
+  wire [                         `DKD_CTX_W-1:0] buserr_ctx;
+  wire [                                   31:0] buserr_addr;
 
   // tcm dma ports
-  wire                                       itcm_dma_req;
-  wire                                       itcm_dma_gnt;
-  wire                                       itcm_dma_we;
-  wire [                   `DKD_ITCM_AW-1:2] itcm_dma_addr;
-  wire [                               31:0] itcm_dma_wdata;
-  wire [                                3:0] itcm_dma_wstrb;
-  wire                                       itcm_dma_rvalid;
-  wire [                               31:0] itcm_dma_rdata;
-  wire                                       dtcm_dma_req;
-  wire                                       dtcm_dma_gnt;
-  wire                                       dtcm_dma_we;
-  wire [                   `DKD_DTCM_AW-1:2] dtcm_dma_addr;
-  wire [                               31:0] dtcm_dma_wdata;
-  wire [                                3:0] dtcm_dma_wstrb;
-  wire                                       dtcm_dma_rvalid;
-  wire [                               31:0] dtcm_dma_rdata;
+  wire                                           itcm_dma_req;
+  wire                                           itcm_dma_gnt;
+  wire                                           itcm_dma_we;
+  wire [                       `DKD_ITCM_AW-1:2] itcm_dma_addr;
+  wire [                                   31:0] itcm_dma_wdata;
+  wire [                                    3:0] itcm_dma_wstrb;
+  wire                                           itcm_dma_rvalid;
+  wire [                                   31:0] itcm_dma_rdata;
+  wire                                           dtcm_dma_req;
+  wire                                           dtcm_dma_gnt;
+  wire                                           dtcm_dma_we;
+  wire [                       `DKD_DTCM_AW-1:2] dtcm_dma_addr;
+  wire [                                   31:0] dtcm_dma_wdata;
+  wire [                                    3:0] dtcm_dma_wstrb;
+  wire                                           dtcm_dma_rvalid;
+  wire [                                   31:0] dtcm_dma_rdata;
 
   // scheduler, interrupts and debug
-  wire [           `DKD_NCTX*`DKD_CST_W-1:0] ctx_state;
-  wire [                      `DKD_NCTX-1:0] ctx_fetch_en;
-  wire [                      `DKD_NCTX-1:0] ctx_issue_en;
-  wire [                     `DKD_CTX_W-1:0] primary_ctx;
-  wire                                       primary_valid;
-  wire [                      `DKD_NCTX-1:0] sched_start_valid;
-  wire [                   `DKD_NCTX*32-1:0] sched_start_pc;
-  wire [           `DKD_NCTX*`DKD_TID_W-1:0] ctx_tid;
-  wire [                      `DKD_NCTX-1:0] halt_req;
-  wire [                      `DKD_NCTX-1:0] wake;
-  wire [                      `DKD_NCTX-1:0] loc_sched;
-  wire [                      `DKD_NCTX-1:0] loc_buserr;
-  wire [                      `DKD_NCTX-1:0] halt_done;
-  wire [                      `DKD_NCTX-1:0] wfi_sleep;
-  wire [                   `DKD_NCTX*32-1:0] ctx_pc;
-  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] prio;
-  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level;
-  wire [                      `DKD_NCTX-1:0] ctx_irq_en;
-  wire                                       csr_primary_we;
-  wire [                     `DKD_CTX_W-1:0] csr_primary_wdata;
-  wire                                       apb_primary_we;
-  wire [                     `DKD_CTX_W-1:0] apb_primary_wdata;
-  wire [                      `DKD_NCTX-1:0] irq_req;
-  wire [                    `DKD_NCTX*7-1:0] irq_code;
-  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio;
-  wire [                      `DKD_NCTX-1:0] irq_ack;
-  wire [                      `DKD_NCTX-1:0] irq_pending_any;
-  wire [                      `DKD_NCTX-1:0] dbg_halt_req;
-  wire [                      `DKD_NCTX-1:0] dbg_resume;
-  wire [                      `DKD_NCTX-1:0] dbg_pc_we;
-  wire [                               31:0] dbg_pc_wdata;
-  wire [                      `DKD_NCTX-1:0] dbg_step;
-  wire [                      `DKD_NCTX-1:0] dbg_cfg_ebreak;
-  wire [                      `DKD_NCTX-1:0] dbg_cfg_stepie;
-  wire [                      `DKD_NCTX-1:0] ctx_quiet;
-  wire [                      `DKD_NCTX-1:0] halt_event;
-  wire [                    `DKD_NCTX*3-1:0] halt_code;
+  wire [               `DKD_NCTX*`DKD_CST_W-1:0] ctx_state;
+  wire [                          `DKD_NCTX-1:0] ctx_fetch_en;
+  wire [                          `DKD_NCTX-1:0] ctx_issue_en;
+  wire [                         `DKD_CTX_W-1:0] primary_ctx;
+  wire                                           primary_valid;
+  wire [                          `DKD_NCTX-1:0] sched_start_valid;
+  wire [                       `DKD_NCTX*32-1:0] sched_start_pc;
+  wire [               `DKD_NCTX*`DKD_TID_W-1:0] ctx_tid;
+  wire [                          `DKD_NCTX-1:0] halt_req;
+  wire [                          `DKD_NCTX-1:0] wake;
+  wire [                          `DKD_NCTX-1:0] loc_sched;
+  wire [                          `DKD_NCTX-1:0] loc_buserr;
+  wire [                          `DKD_NCTX-1:0] halt_done;
+  wire [                          `DKD_NCTX-1:0] wfi_sleep;
+  wire [                       `DKD_NCTX*32-1:0] ctx_pc;
+  wire [              `DKD_NCTX*`DKD_PRIO_W-1:0] prio;
+  wire [              `DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level;
+  wire [                          `DKD_NCTX-1:0] ctx_irq_en;
+  wire                                           csr_primary_we;
+  wire [                         `DKD_CTX_W-1:0] csr_primary_wdata;
+  wire                                           apb_primary_we;
+  wire [                         `DKD_CTX_W-1:0] apb_primary_wdata;
+  wire [                          `DKD_NCTX-1:0] irq_req;
+  wire [                        `DKD_NCTX*7-1:0] irq_code;
+  wire [              `DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio;
+  wire [                          `DKD_NCTX-1:0] irq_ack;
+  wire [                          `DKD_NCTX-1:0] irq_pending_any;
+  wire [                          `DKD_NCTX-1:0] dbg_halt_req;
+  wire [                          `DKD_NCTX-1:0] dbg_resume;
+  wire [                          `DKD_NCTX-1:0] dbg_pc_we;
+  wire [                                   31:0] dbg_pc_wdata;
+  wire [                          `DKD_NCTX-1:0] dbg_step;
+  wire [                          `DKD_NCTX-1:0] dbg_cfg_ebreak;
+  wire [                          `DKD_NCTX-1:0] dbg_cfg_stepie;
+  wire [                          `DKD_NCTX-1:0] ctx_quiet;
+  wire [                          `DKD_NCTX-1:0] halt_event;
+  wire [                        `DKD_NCTX*3-1:0] halt_code;
 
   // debug triggers and accesses
-  wire [                `DKD_DBG_NBP*28-1:0] bp_addr;
-  wire [         `DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask;
-  wire [                `DKD_DBG_NWP*30-1:0] wp_addr;
-  wire [         `DKD_DBG_NWP*`DKD_NCTX-1:0] wp_mask;
-  wire [                   `DKD_DBG_NWP-1:0] wp_load;
-  wire [                   `DKD_DBG_NWP-1:0] wp_store;
-  wire                                       item_valid;
-  wire [                     `DKD_CTX_W-1:0] item_ctx;
-  wire [                               15:0] item_sel;
-  wire                                       item_write;
-  wire [                               31:0] item_wdata;
-  wire [                               31:0] item_rdata;
-  wire                                       item_err;
-  wire                                       dbg_tcm_req;
-  wire                                       dbg_tcm_itcm;
-  wire                                       dbg_tcm_we;
-  wire [                   `DKD_DTCM_AW-1:2] dbg_tcm_addr;
-  wire [                               31:0] dbg_tcm_wdata;
-  wire [                                3:0] dbg_tcm_wstrb;
-  wire                                       dbg_tcm_gnt;
-  wire [                               31:0] dbg_tcm_rdata;
-  wire                                       dbg_bus_req;
-  wire                                       dbg_bus_write;
-  wire [                               31:0] dbg_bus_addr;
-  wire [                               31:0] dbg_bus_wdata;
-  wire [                                3:0] dbg_bus_wstrb;
-  wire                                       dbg_bus_accept;
-  wire                                       dbg_bus_done;
-  wire [                               31:0] dbg_bus_rdata;
-  wire                                       dbg_bus_err;
+  wire [                    `DKD_DBG_NBP*28-1:0] bp_addr;
+  wire [             `DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask;
+  wire [                    `DKD_DBG_NWP*30-1:0] wp_addr;
+  wire [             `DKD_DBG_NWP*`DKD_NCTX-1:0] wp_mask;
+  wire [                       `DKD_DBG_NWP-1:0] wp_load;
+  wire [                       `DKD_DBG_NWP-1:0] wp_store;
+  wire                                           item_valid;
+  wire [                         `DKD_CTX_W-1:0] item_ctx;
+  wire [                                   15:0] item_sel;
+  wire                                           item_write;
+  wire [                                   31:0] item_wdata;
+  wire [                                   31:0] item_rdata;
+  wire                                           item_err;
+  wire                                           dbg_tcm_req;
+  wire                                           dbg_tcm_itcm;
+  wire                                           dbg_tcm_we;
+  wire [                       `DKD_DTCM_AW-1:2] dbg_tcm_addr;
+  wire [                                   31:0] dbg_tcm_wdata;
+  wire [                                    3:0] dbg_tcm_wstrb;
+  wire                                           dbg_tcm_gnt;
+  wire [                                   31:0] dbg_tcm_rdata;
+  wire                                           dbg_bus_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the axi master does not carry debug accesses yet
+  wire                                           dbg_bus_write;
+  wire [                                   31:0] dbg_bus_addr;
+  wire [                                   31:0] dbg_bus_wdata;
+  wire [                                    3:0] dbg_bus_wstrb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                           dbg_bus_accept;
+  wire                                           dbg_bus_done;
+  wire [                                   31:0] dbg_bus_rdata;
+  wire                                           dbg_bus_err;
+
+  // mpu checks
+  wire [`DKD_NCTX*(`DKD_XLEN-`DKD_MPU_GRAN)-1:0] mpu_fetch_addr;
+  wire [                          `DKD_NCTX-1:0] mpu_fetch_fault;
+  wire [                          `DKD_MPU_ADDR] mpu_data_addr;
+  wire [                          `DKD_NCTX-1:0] mpu_load_fault;
+  wire [                          `DKD_NCTX-1:0] mpu_store_fault;
+  wire [                          `DKD_NCTX-1:0] csr_pend;
+  wire [                          `DKD_NCTX-1:0] trig_skip;
+  wire [               `DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq;
 
   // counter events
-  wire [                     `DKD_NSLOT-1:0] cnt_issue;
-  wire                                       cnt_pstall;
-  wire [                      `DKD_NCTX-1:0] cnt_retire_pkt;
-  wire [                    `DKD_NCTX*3-1:0] cnt_retire_ops;
+  wire [                         `DKD_NSLOT-1:0] cnt_issue;
+  wire                                           cnt_pstall;
+  wire [                          `DKD_NCTX-1:0] cnt_retire_pkt;
+  wire [                        `DKD_NCTX*3-1:0] cnt_retire_ops;
+
+  // debug device accesses answer an error until the axi master carries them
+  assign dbg_bus_accept = dbg_bus_req;
+  assign dbg_bus_done   = 1'b1;
+  assign dbg_bus_rdata  = 32'd0;
+  assign dbg_bus_err    = 1'b1;
 
   // ready queue is not built yet
-  wire [                                4:0] rq_count = 5'd0;
+  wire [4:0] rq_count = 5'd0;
 
   dkd_fetch u_fetch (
       .clk               (clk),
@@ -310,7 +329,7 @@ module dkd_top (
       .mg_head_pop       (mg_head_pop),
       .fe_redirect_valid (fe_redirect_valid),
       .fe_redirect_pc    (fe_redirect_pc),
-      .ctx_fetch_en      (ctx_fetch_en),
+      .ctx_fetch_en      (ctx_fetch_en & ~csr_pend),
       .primary_ctx       (primary_ctx),
       .primary_valid     (primary_valid),
       .bp_upd_valid      (bp_upd_valid),
@@ -330,7 +349,9 @@ module dkd_top (
       .itcm_dma_wdata    (itcm_dma_wdata),
       .itcm_dma_wstrb    (itcm_dma_wstrb),
       .itcm_dma_rvalid   (itcm_dma_rvalid),
-      .itcm_dma_rdata    (itcm_dma_rdata)
+      .itcm_dma_rdata    (itcm_dma_rdata),
+      .mpu_fetch_addr    (mpu_fetch_addr),
+      .mpu_fetch_fault   (mpu_fetch_fault)
   );
 
   dkd_merge u_merge (
@@ -457,7 +478,32 @@ module dkd_top (
       .csr_primary_wdata(csr_primary_wdata),
       .ctx_tid          (ctx_tid),
       .cnt_retire_pkt   (cnt_retire_pkt),
-      .cnt_retire_ops   (cnt_retire_ops)
+      .cnt_retire_ops   (cnt_retire_ops),
+      .mpu_fetch_addr   (mpu_fetch_addr),
+      .mpu_fetch_fault  (mpu_fetch_fault),
+      .mpu_data_addr    (mpu_data_addr),
+      .mpu_load_fault   (mpu_load_fault),
+      .mpu_store_fault  (mpu_store_fault),
+      .csr_pend         (csr_pend),
+      .fe_head_valid    (fe_head_valid),
+      .fe_head_pc       (fe_head_pc),
+      .bp_addr          (bp_addr),
+      .bp_mask          (bp_mask),
+      .dbg_step         (dbg_step),
+      .dbg_cfg_ebreak   (dbg_cfg_ebreak),
+      .dbg_cfg_stepie   (dbg_cfg_stepie),
+      .halt_event       (halt_event),
+      .halt_code        (halt_code),
+      .ctx_quiet        (ctx_quiet),
+      .trig_skip        (trig_skip),
+      .trig_skip_seq    (trig_skip_seq),
+      .item_valid       (item_valid),
+      .item_ctx         (item_ctx),
+      .item_sel         (item_sel),
+      .item_write       (item_write),
+      .item_wdata       (item_wdata),
+      .item_rdata       (item_rdata),
+      .item_err         (item_err)
   );
 
   dkd_lsu u_lsu (
@@ -474,6 +520,15 @@ module dkd_top (
       .ls_imm           (ls_imm),
       .ls_wdata         (ls_wdata),
       .ls_primary       (ls_primary),
+      .mpu_data_addr    (mpu_data_addr),
+      .mpu_load_fault   (mpu_load_fault),
+      .mpu_store_fault  (mpu_store_fault),
+      .wp_addr          (wp_addr),
+      .wp_mask          (wp_mask),
+      .wp_load          (wp_load),
+      .wp_store         (wp_store),
+      .trig_skip        (trig_skip),
+      .trig_skip_seq    (trig_skip_seq),
       .ls_ex2_valid     (ls_ex2_valid),
       .ls_ex2_done      (ls_ex2_done),
       .ls_ex2_rdata     (ls_ex2_rdata),

@@ -49,6 +49,18 @@ module tb_csr;
   logic [NCtx-1:0] ctx_irq_en;
   logic            csr_primary_we;
   logic [     1:0] csr_primary_wdata;
+  logic            dbg_valid;
+  logic [     1:0] dbg_ctx;
+  logic [    11:0] dbg_addr;
+  logic            dbg_write;
+  logic [    31:0] dbg_wdata;
+  logic [    31:0] dbg_rdata;
+  logic            dbg_illegal;
+  logic [NCtx*27-1:0] mpu_fetch_addr;
+  logic [NCtx-1:0] mpu_fetch_fault;
+  logic [    31:5] mpu_data_addr;
+  logic [NCtx-1:0] mpu_load_fault;
+  logic [NCtx-1:0] mpu_store_fault;
 
   dkd_csr u_dut (
       .clk(clk),
@@ -87,7 +99,19 @@ module tb_csr;
       .ctx_level(ctx_level),
       .ctx_irq_en(ctx_irq_en),
       .csr_primary_we(csr_primary_we),
-      .csr_primary_wdata(csr_primary_wdata)
+      .csr_primary_wdata(csr_primary_wdata),
+      .dbg_valid(dbg_valid),
+      .dbg_ctx(dbg_ctx),
+      .dbg_addr(dbg_addr),
+      .dbg_write(dbg_write),
+      .dbg_wdata(dbg_wdata),
+      .dbg_rdata(dbg_rdata),
+      .dbg_illegal(dbg_illegal),
+      .mpu_fetch_addr(mpu_fetch_addr),
+      .mpu_fetch_fault(mpu_fetch_fault),
+      .mpu_data_addr(mpu_data_addr),
+      .mpu_load_fault(mpu_load_fault),
+      .mpu_store_fault(mpu_store_fault)
   );
 
   // csr table of the instruction set
@@ -134,7 +158,7 @@ module tb_csr;
       return KindRw;
       12'h301, 12'h344, 12'hF14, 12'hFC0: return KindRo;
       12'hC00, 12'hC80, 12'hC02, 12'hC82: return KindUser;
-      default: return KindNone;
+      default: return (n[11:4] == 8'h7D || n[11:4] == 8'h7E) ? KindRw : KindNone;
     endcase
   endfunction
 
@@ -164,6 +188,8 @@ module tb_csr;
     logic [63:0] instret;
     logic [3:0]  base_prio;
     logic [7:0]  level;
+    logic [31:0] mpu_addr[16];
+    logic [31:0] mpu_cfg[16];
   } ctx_t;
 
   ctx_t model[NCtx];
@@ -184,7 +210,9 @@ module tb_csr;
           cycles: 64'h0,
           instret: 64'h0,
           base_prio: 4'h0,
-          level: 8'h0
+          level: 8'h0,
+          mpu_addr: '{default: 32'h0},
+          mpu_cfg: '{default: 32'h0}
       };
     end
   endfunction
@@ -210,7 +238,11 @@ module tb_csr;
       12'h7C1: return {30'd0, primary_ctx};
       12'h7C2: return {24'd0, model[c].level};
       12'hFC0: return {24'd0, ctx_tid[c*8+:8]};
-      default: return 32'h0;
+      default: begin
+        if (n[11:4] == 8'h7D) return model[c].mpu_addr[n[3:0]];
+        if (n[11:4] == 8'h7E) return model[c].mpu_cfg[n[3:0]];
+        return 32'h0;
+      end
     endcase
   endfunction
 
@@ -234,7 +266,11 @@ module tb_csr;
       12'hB82: model[c].instret[63:32] = v;
       12'h7C0: model[c].base_prio = v[3:0];
       12'h7C2: model[c].level = v[7:0];
-      default: ;
+      default: begin
+        // a locked region ignores writes to both of its csrs
+        if (n[11:4] == 8'h7D && !model[c].mpu_cfg[n[3:0]][4]) model[c].mpu_addr[n[3:0]] = v & ~32'h1F;
+        if (n[11:4] == 8'h7E && !model[c].mpu_cfg[n[3:0]][4]) model[c].mpu_cfg[n[3:0]] = v;
+      end
     endcase
   endfunction
 
@@ -274,6 +310,10 @@ module tb_csr;
   int mrets_done;
   int user_reads;
   int vectors_checked;
+  int dbg_reads_checked;
+  int dbg_writes_done;
+  int mpu_checks;
+  logic [11:0] waddr_dbg_hit = 12'h0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -301,6 +341,8 @@ module tb_csr;
     mret_valid = 1'b0;
     mret_ctx = '0;
     cnt_retire_pkt = '0;
+    dbg_valid = 1'b0;
+    dbg_write = 1'b0;
   endtask
 
   // outputs that follow the state of every context
@@ -352,7 +394,7 @@ module tb_csr;
     logic [63:0] before_cycles[NCtx];
     logic [63:0] before_instret[NCtx];
     logic [NCtx-1:0] write_hit;
-    if (csr_primary_we !== (we && waddr == 12'h7C1))
+    if (csr_primary_we !== ((we && waddr == 12'h7C1) || (dbg_valid && dbg_write && dbg_addr == 12'h7C1)))
       fail($sformatf("csr_primary_we %b for write %b to %03x", csr_primary_we, we, waddr));
     if (we && waddr == 12'h7C1 && csr_primary_wdata !== wdata[1:0])
       fail($sformatf("csr_primary_wdata %0d, written %08x", csr_primary_wdata, wdata));
@@ -372,6 +414,15 @@ module tb_csr;
       writes_done++;
       write_hit[wctx] = 1'b1;
     end
+    // a debug write skips read-only and unknown numbers
+    if (dbg_valid && dbg_write && csr_kind(dbg_addr) == KindRw) begin
+      model_write(int'(dbg_ctx), dbg_addr, dbg_wdata);
+      dbg_writes_done++;
+      if (dbg_addr == 12'hB00 || dbg_addr == 12'hB80 || dbg_addr == 12'hB02 || dbg_addr == 12'hB82) begin
+        write_hit[dbg_ctx] = 1'b1;
+        waddr_dbg_hit = dbg_addr;
+      end
+    end
     if (trap_valid) begin
       model_trap(int'(trap_ctx), trap_cause, trap_epc, trap_tval, trap_irq_level);
       traps_done++;
@@ -383,11 +434,13 @@ module tb_csr;
 
     // a write of either half replaces the count of that cycle
     for (int c = 0; c < NCtx; c++) begin
-      if (!(write_hit[c] && (waddr == 12'hB00 || waddr == 12'hB80)))
+      logic [11:0] written = (we && wctx == 2'(c)) ? waddr : waddr_dbg_hit;
+      if (!(write_hit[c] && (written == 12'hB00 || written == 12'hB80)))
         model[c].cycles = before_cycles[c] + 64'd1;
-      if (!(write_hit[c] && (waddr == 12'hB02 || waddr == 12'hB82)) && cnt_retire_pkt[c])
+      if (!(write_hit[c] && (written == 12'hB02 || written == 12'hB82)) && cnt_retire_pkt[c])
         model[c].instret = before_instret[c] + 64'd1;
     end
+    waddr_dbg_hit = 12'h0;
   endtask
 
   always @(posedge clk) begin
@@ -574,8 +627,32 @@ module tb_csr;
       end
       if ($urandom_range(0, 99) < 8) drive_trap($urandom_range(0, NCtx - 1), 1'($urandom_range(0, 1)));
       else if ($urandom_range(0, 99) < 8) drive_mret($urandom_range(0, NCtx - 1));
+      debug_access();
       step();
     end
+  endtask
+
+  // the debug port reaches a context that commits nothing in this cycle
+  task automatic debug_access();
+    int d = $urandom_range(0, NCtx - 1);
+    logic [11:0] n = ($urandom_range(0, 4) == 0) ? 12'($urandom())
+        : ($urandom_range(0, 2) == 0) ? {8'h7D + 8'($urandom_range(0, 1)), 4'($urandom())}
+        : CsrList[$urandom_range(0, NumCsr - 1)];
+    if ((we && wctx == 2'(d)) || (trap_valid && trap_ctx == 2'(d)) || (mret_valid && mret_ctx == 2'(d)))
+      return;
+    if (n == 12'h300) return;
+    dbg_valid = 1'b1;
+    dbg_ctx = 2'(d);
+    dbg_addr = n;
+    dbg_write = ($urandom_range(0, 2) == 0);
+    dbg_wdata = pick_value(n);
+    if (n == 12'h7C1 && we && waddr == 12'h7C1) dbg_write = 1'b0;
+    #1;
+    dbg_reads_checked++;
+    if (dbg_illegal !== (csr_kind(n) == KindNone))
+      fail($sformatf("debug csr %03x: illegal %b", n, dbg_illegal));
+    if (csr_kind(n) != KindNone && dbg_rdata !== model_read(d, n))
+      fail($sformatf("ctx %0d debug csr %03x: read %08x, expected %08x", d, n, dbg_rdata, model_read(d, n)));
   endtask
 
   initial begin
@@ -588,6 +665,10 @@ module tb_csr;
     mrets_done = 0;
     user_reads = 0;
     vectors_checked = 0;
+    dbg_reads_checked = 0;
+    dbg_writes_done = 0;
+    mpu_fetch_addr = '0;
+    mpu_data_addr = '0;
     irq_req = '0;
     loc_sched = '0;
     loc_buserr = '0;
@@ -645,7 +726,8 @@ module tb_csr;
 
     $display("csr: %0d reads, %0d legality checks (%0d u-mode reads), %0d writes, %0d traps, %0d vectors, %0d returns",
              reads_checked, illegal_checked, user_reads, writes_done, traps_done, vectors_checked, mrets_done);
-    if (traps_done < 100 || mrets_done < 100 || writes_done < 1000)
+    $display("csr: %0d debug reads, %0d debug writes", dbg_reads_checked, dbg_writes_done);
+    if (traps_done < 100 || mrets_done < 100 || writes_done < 1000 || dbg_writes_done < 1000)
       fail("random phase too thin");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -106,7 +106,9 @@ module tb_fetch;
       .itcm_dma_wdata    (itcm_dma_wdata),
       .itcm_dma_wstrb    (itcm_dma_wstrb),
       .itcm_dma_rvalid   (itcm_dma_rvalid),
-      .itcm_dma_rdata    (itcm_dma_rdata)
+      .itcm_dma_rdata    (itcm_dma_rdata),
+      .mpu_fetch_addr    (),
+      .mpu_fetch_fault   ('0)
   );
 
   // memory image and program model, written by the testbench only
