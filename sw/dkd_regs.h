@@ -20,6 +20,7 @@
 #define DKD_SR_BUSERR_ADDR 0x000Cu
 #define DKD_SR_CTX_STATE 0x0010u
 #define DKD_SR_RQ_COUNT 0x0014u
+#define DKD_SR_CTX_TID 0x0018u
 #define DKD_SR_CNT_CTRL 0x0100u
 #define DKD_SR_CNT_CYCLE_LO 0x0108u
 #define DKD_SR_CNT_CYCLE_HI 0x010Cu
@@ -51,6 +52,7 @@
 #define DKD_DBG_CTRL_RESUME (1u << 1)
 #define DKD_DBG_STATUS_HALTED (1u << 0)
 #define DKD_CTX_STATE(reg, ctx) (((reg) >> (4u * (ctx))) & 0x7u)
+#define DKD_CTX_TID(reg, ctx) (((reg) >> (8u * (ctx))) & 0xFFu)
 
 /* context states */
 #define DKD_CST_FREE 0u

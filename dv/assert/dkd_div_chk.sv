@@ -11,6 +11,7 @@ module dkd_div_chk #(
     input logic [NCTX*32-1:0] res_data,
     input logic [ NCTX*5-1:0] res_rd,
     input logic [   NCTX-1:0] res_ack,
+    input logic [   NCTX-1:0] cancel,
     input logic [   NCTX-1:0] div_busy,
     input logic [   NCTX-1:0] grant,
     input logic [   NCTX-1:0] iter,
@@ -32,6 +33,13 @@ module dkd_div_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(primary_all));
   a_owner_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owner_reg));
+
+  // a cancelled divide is gone in the next cycle
+  for (genvar c = 0; c < NCTX; c++) begin : g_cancel
+    a_cancel_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cancel[c] && !(start_go && int'(start_ctx) == c) |=> !div_busy[c]);
+  end
 
   // one divide per context
   a_start_idle :
@@ -59,7 +67,7 @@ module dkd_div_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) res_valid[c] |-> div_busy[c]);
     a_res_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        res_valid[c] && !res_ack[c] |=> res_valid[c] && $stable(
+        res_valid[c] && !res_ack[c] && !cancel[c] |=> res_valid[c] && $stable(
         res_data[c*32+:32]
     ) && $stable(
         res_rd[c*5+:5]
@@ -84,6 +92,7 @@ bind dkd_div dkd_div_chk #(
     .res_data(res_data),
     .res_rd(res_rd),
     .res_ack(res_ack),
+    .cancel(cancel),
     .div_busy(div_busy),
     .grant(grant),
     .iter(iter),

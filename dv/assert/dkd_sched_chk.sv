@@ -1,28 +1,68 @@
 module dkd_sched_chk #(
-    parameter int NCTX = 4
+    parameter int NCTX  = 4,
+    parameter int DEPTH = 16
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              csr_primary_we,
-    input logic [       1:0] csr_primary_wdata,
-    input logic              apb_primary_we,
-    input logic [       1:0] apb_primary_wdata,
-    input logic [  NCTX-1:0] dbg_halt_req,
-    input logic [  NCTX-1:0] halt_done,
-    input logic [NCTX*3-1:0] ctx_state,
-    input logic [  NCTX-1:0] ctx_fetch_en,
-    input logic [  NCTX-1:0] ctx_issue_en,
-    input logic [       1:0] primary_ctx,
-    input logic              primary_valid,
-    input logic [  NCTX-1:0] sched_start_valid,
-    input logic [  NCTX-1:0] halt_req,
-    input logic [  NCTX-1:0] wake,
-    input logic [  NCTX-1:0] loc_sched
+    input logic               clk,
+    input logic               rst_n,
+    input logic               csr_primary_we,
+    input logic [        1:0] csr_primary_wdata,
+    input logic               apb_primary_we,
+    input logic [        1:0] apb_primary_wdata,
+    input logic [   NCTX-1:0] dbg_halt_req,
+    input logic [   NCTX-1:0] halt_done,
+    input logic [   NCTX-1:0] wfi_sleep,
+    input logic [ NCTX*3-1:0] ctx_state,
+    input logic [   NCTX-1:0] ctx_fetch_en,
+    input logic [   NCTX-1:0] ctx_issue_en,
+    input logic [        1:0] primary_ctx,
+    input logic               primary_valid,
+    input logic [   NCTX-1:0] sched_start_valid,
+    input logic [   NCTX-1:0] sched_start_thread,
+    input logic [   NCTX-1:0] halt_req,
+    input logic [   NCTX-1:0] wake,
+    input logic [   NCTX-1:0] loc_sched,
+    input logic [   NCTX-1:0] eligible,
+    input logic [   NCTX-1:0] grant,
+    input logic [   NCTX-1:0] thr_done,
+    input logic [   NCTX-1:0] div_cancel,
+    input logic [ NCTX*8-1:0] ctx_tid,
+    input logic [        4:0] rq_count,
+    input logic [  DEPTH-1:0] rq_valid,
+    input logic [DEPTH*8-1:0] rq_tid,
+    input logic [        7:0] next_tid_reg,
+    input logic [  DEPTH-1:0] rq_head_hot
 );
 
+  localparam logic [2:0] StFree = 3'd0;
   localparam logic [2:0] StRun = 3'd1;
+  localparam logic [2:0] StJoin = 3'd2;
   localparam logic [2:0] StWfi = 3'd3;
   localparam logic [2:0] StHalt = 3'd4;
+
+  // every identifier held by a context or a queued thread
+  function automatic bit tids_unique(input logic [NCTX*8-1:0] ctx_ids,
+                                     input logic [DEPTH-1:0] valid,
+                                     input logic [DEPTH*8-1:0] queue_ids);
+    logic [7:0] held[$];
+    for (int c = 0; c < NCTX; c++) if (ctx_ids[c*8+:8] != 8'd0) held.push_back(ctx_ids[c*8+:8]);
+    for (int e = 0; e < DEPTH; e++) if (valid[e]) held.push_back(queue_ids[e*8+:8]);
+    for (int i = 0; i < held.size(); i++)
+    for (int j = i + 1; j < held.size(); j++) if (held[i] == held[j]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit tid_held(input logic [7:0] id, input logic [NCTX*8-1:0] ctx_ids,
+                                  input logic [DEPTH-1:0] valid,
+                                  input logic [DEPTH*8-1:0] queue_ids);
+    for (int c = 0; c < NCTX; c++) if (ctx_ids[c*8+:8] == id) return 1'b1;
+    for (int e = 0; e < DEPTH; e++) if (valid[e] && queue_ids[e*8+:8] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_free(input logic [NCTX*3-1:0] states);
+    for (int c = 0; c < NCTX; c++) if (states[c*3+:3] == StFree) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // primary select, the csr write wins
   a_primary_valid :
@@ -43,15 +83,55 @@ module dkd_sched_chk #(
       primary_ctx
   ));
 
+  // thread operations
+  a_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  a_step_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~eligible) == '0);
+  a_primary_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eligible[primary_ctx] |-> grant[primary_ctx]);
+  a_step_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) (eligible != '0) |-> (grant != '0));
+  a_step_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & (halt_done | wfi_sleep)) == '0);
+  a_cancel_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) (div_cancel & ~thr_done) == '0);
+
+  // ready queue and identifiers
+  a_rq_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(rq_count) <= DEPTH && 32'(rq_count) == $countones(
+      rq_valid
+  ));
+  a_rq_head :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      rq_head_hot
+  ) && ((rq_valid != '0) == (rq_head_hot != '0)) && (rq_head_hot & ~rq_valid) == '0);
+  a_rq_no_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_count != 0 |-> !any_free(ctx_state));
+  a_tid_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) tids_unique(ctx_tid, rq_valid, rq_tid));
+  a_next_tid :
+  assert property (@(posedge clk) disable iff (!rst_n) next_tid_reg != 8'd0 && !tid_held(
+      next_tid_reg, ctx_tid, rq_valid, rq_tid
+  ));
+
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
     a_state_legal :
     assert property (@(posedge clk) disable iff (!rst_n) ctx_state[c*3+:3] <= StHalt);
+    a_free_tid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_state[c*3+:3] == StFree |-> ctx_tid[c*8+:8] == 8'd0);
     a_enables :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctx_fetch_en[c] == (ctx_state[c*3+:3] == StRun) && ctx_issue_en[c] == ctx_fetch_en[c]);
     a_start_run :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_start_valid[c] |-> ctx_state[c*3+:3] == StRun);
+    a_start_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_start_thread[c] |-> sched_start_valid[c] && ctx_tid[c*8+:8] != 8'd0);
     a_start_pulse :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_start_valid[c] |=> !sched_start_valid[c]);
@@ -59,19 +139,21 @@ module dkd_sched_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) halt_req[c] |-> dbg_halt_req[c]);
     a_halt_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-        halt_done[c] && (ctx_state[c*3+:3] == StRun || ctx_state[c*3+:3] == StWfi)
+        halt_done[c] && (ctx_state[c*3+:3] inside {StRun, StWfi, StJoin})
         |=> ctx_state[c*3+:3] == StHalt);
     a_wake_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wake[c] |-> ctx_state[c*3+:3] == StWfi ##1 ctx_state[c*3+:3] == StRun);
+        wake[c] |-> (ctx_state[c*3+:3] inside {StWfi, StJoin}) ##1 ctx_state[c*3+:3] == StRun);
     a_loc_sched :
-    assert property (@(posedge clk) disable iff (!rst_n) !loc_sched[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        loc_sched[c] |-> ctx_state[c*3+:3] == StJoin && rq_count != 0);
   end
 
 endmodule
 
 bind dkd_sched dkd_sched_chk #(
-    .NCTX(NCtx)
+    .NCTX (NCtx),
+    .DEPTH(Depth)
 ) u_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -81,13 +163,25 @@ bind dkd_sched dkd_sched_chk #(
     .apb_primary_wdata(apb_primary_wdata),
     .dbg_halt_req(dbg_halt_req),
     .halt_done(halt_done),
+    .wfi_sleep(wfi_sleep),
     .ctx_state(ctx_state),
     .ctx_fetch_en(ctx_fetch_en),
     .ctx_issue_en(ctx_issue_en),
     .primary_ctx(primary_ctx),
     .primary_valid(primary_valid),
     .sched_start_valid(sched_start_valid),
+    .sched_start_thread(sched_start_thread),
     .halt_req(halt_req),
     .wake(wake),
-    .loc_sched(loc_sched)
+    .loc_sched(loc_sched),
+    .eligible(eligible),
+    .grant(grant),
+    .thr_done(thr_done),
+    .div_cancel(div_cancel),
+    .ctx_tid(ctx_tid),
+    .rq_count(rq_count),
+    .rq_valid(rq_valid),
+    .rq_tid(rq_tid),
+    .next_tid_reg(next_tid_reg),
+    .rq_head_hot(u_rq.head_hot)
 );

@@ -33,6 +33,7 @@ module dkd_apb_regs (
     output wire [          `DKD_CTX_W-1:0] apb_primary_wdata,
     input  wire [`DKD_NCTX*`DKD_CST_W-1:0] ctx_state,
     input  wire [                     4:0] rq_count,
+    input  wire [`DKD_NCTX*`DKD_TID_W-1:0] ctx_tid,
     input  wire [ `DKD_NCTX*`DKD_XLEN-1:0] ctx_pc,
     input  wire [           `DKD_NCTX-1:0] loc_sched,
 
@@ -78,6 +79,7 @@ module dkd_apb_regs (
   localparam [15:0] OffBuserr = `DKD_SR_BUSERR;
   localparam [15:0] OffBuserrAddr = `DKD_SR_BUSERR_ADDR;
   localparam [15:0] OffCtxState = `DKD_SR_CTX_STATE;
+  localparam [15:0] OffCtxTid = `DKD_SR_CTX_TID;
   localparam [15:0] OffRqCount = `DKD_SR_RQ_COUNT;
 
   reg               apb_busy_reg;
@@ -155,9 +157,10 @@ module dkd_apb_regs (
   wire sel_buserr_addr = (offset == OffBuserrAddr[7:0]);
   wire sel_ctx_state = (offset == OffCtxState[7:0]);
   wire sel_rq_count = (offset == OffRqCount[7:0]);
+  wire sel_ctx_tid = (offset == OffCtxTid[7:0]);
   wire       local_mapped = sel_id | sel_primary | sel_buserr | sel_buserr_addr | sel_ctx_state
-                          | sel_rq_count;
-  wire local_read_only = sel_id | sel_buserr_addr | sel_ctx_state | sel_rq_count;
+                          | sel_rq_count | sel_ctx_tid;
+  wire local_read_only = sel_id | sel_buserr_addr | sel_ctx_state | sel_rq_count | sel_ctx_tid;
   wire local_we = in_local & req_write_reg & req_strb_reg[0];
 
   reg [31:0] local_read;
@@ -183,6 +186,8 @@ module dkd_apb_regs (
       local_read = ctx_state_word;
     end else if (sel_rq_count) begin
       local_read[4:0] = rq_count;
+    end else if (sel_ctx_tid) begin
+      local_read[NumCtx*`DKD_TID_W-1:0] = ctx_tid;
     end
   end
 

@@ -25,6 +25,9 @@ module dkd_csr (
     output wire [            `DKD_XLEN-1:0] vector,
     input  wire                             mret_valid,
     input  wire [           `DKD_CTX_W-1:0] mret_ctx,
+    input  wire [            `DKD_NCTX-1:0] thread_start,
+    input  wire [`DKD_NCTX*`DKD_PRIO_W-1:0] thread_prio,
+    input  wire [            `DKD_NCTX-1:0] thread_mmode,
     input  wire [            `DKD_NCTX-1:0] cnt_retire_pkt,
     input  wire [            `DKD_NCTX-1:0] irq_req,
     input  wire [            `DKD_NCTX-1:0] loc_sched,
@@ -119,6 +122,7 @@ module dkd_csr (
       wire write_here = we & (wctx == c);
       wire trap_here = trap_valid & (trap_ctx == c);
       wire mret_here = mret_valid & (mret_ctx == c);
+      wire start_here = thread_start[c];
       wire trap_irq = trap_cause[XLen-1];
 
       // a csr write commits ahead of a trap or mret of the same cycle
@@ -129,10 +133,16 @@ module dkd_csr (
       wire status_mpp_now = write_status ? (wdata[`DKD_MSTATUS_MPP] == `DKD_PRIV_M) : status_mpp_reg;
       wire [LevelW-1:0] level_now = write_level ? wdata[LevelW-1:0] : level_reg;
 
-      // status, privilege and level
+      // status, privilege and level, a started thread takes its creator's privilege
       always @(posedge clk) begin
         if (!rst_n) begin
           m_mode_reg      <= 1'b1;
+          status_mie_reg  <= 1'b0;
+          status_mpie_reg <= 1'b0;
+          status_mpp_reg  <= 1'b0;
+          level_reg       <= {LevelW{1'b0}};
+        end else if (start_here) begin
+          m_mode_reg      <= thread_mmode[c];
           status_mie_reg  <= 1'b0;
           status_mpie_reg <= 1'b0;
           status_mpp_reg  <= 1'b0;
@@ -191,6 +201,8 @@ module dkd_csr (
           mtvec_mode_reg <= 1'b0;
           scratch_reg    <= {XLen{1'b0}};
           prio_reg       <= {PrioW{1'b0}};
+        end else if (start_here) begin
+          prio_reg <= thread_prio[c*PrioW+:PrioW];
         end else if (write_here) begin
           case (waddr)
             `DKD_CSR_MIE: begin

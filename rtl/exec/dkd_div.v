@@ -16,6 +16,7 @@ module dkd_div (
     input  wire [`DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq,
     input  wire [           `DKD_NCTX-1:0] cm_valid,
     input  wire [`DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
+    input  wire [           `DKD_NCTX-1:0] cancel,
     output wire [           `DKD_NCTX-1:0] res_valid,
     output wire [ `DKD_NCTX*`DKD_XLEN-1:0] res_data,
     output wire [         `DKD_NCTX*5-1:0] res_rd,
@@ -216,7 +217,8 @@ module dkd_div (
       wire flush_here = fl_kill_all[c] | (fl_kill_young[c] & younger(
           seq_reg, fl_seq[c*SeqW+:SeqW]
       ));
-      wire kill_here = active & ~committed_now & flush_here;
+      // an exit cancels the divide even when its packet has committed
+      wire kill_here = active & (cancel[c] | (~committed_now & flush_here));
       wire demote = start_go & start_primary & (start_ctx != c);
 
       reg [1:0] state_next;

@@ -34,6 +34,7 @@ module tb_apb_regs;
   logic [1:0] apb_primary_wdata;
   logic [NumCtx*3-1:0] ctx_state;
   logic [4:0] rq_count = '0;
+  logic [NumCtx*8-1:0] ctx_tid = '0;
   logic [NumCtx*32-1:0] ctx_pc;
   logic [NumCtx-1:0] loc_sched = '0;
   logic buserr_set = 1'b0;
@@ -80,6 +81,7 @@ module tb_apb_regs;
       .apb_primary_wdata(apb_primary_wdata),
       .ctx_state        (ctx_state),
       .rq_count         (rq_count),
+      .ctx_tid          (ctx_tid),
       .ctx_pc           (ctx_pc),
       .loc_sched        (loc_sched),
       .buserr_set       (buserr_set),
@@ -231,6 +233,7 @@ module tb_apb_regs;
       `DKD_SR_BUSERR_ADDR,
       `DKD_SR_CTX_STATE,
       `DKD_SR_RQ_COUNT,
+      `DKD_SR_CTX_TID,
       `DKD_SR_CNT_CYCLE_LO,
       `DKD_SR_CNT_CYCLE_HI,
       `DKD_SR_CNT_ISSUE0,
@@ -239,7 +242,7 @@ module tb_apb_regs;
       16'h2104
   };
   logic [15:0] unmapped[] = '{
-      16'h0018,
+      16'h001C,
       16'h00FC,
       16'h0104,
       16'h0144,
@@ -397,6 +400,10 @@ module tb_apb_regs;
     expect_read(1'b1, `DKD_SR_CTX_STATE, state_word());
     rq_count = 5'd13;
     expect_read(1'b0, `DKD_SR_RQ_COUNT, 32'd13);
+    ctx_tid = 32'h07_00_FE_01;
+    expect_read(1'b1, `DKD_SR_CTX_TID, 32'h07_00_FE_01);
+    ctx_tid = 32'h00_2A_00_03;
+    expect_read(1'b0, `DKD_SR_CTX_TID, 32'h00_2A_00_03);
     expect_write(1'b0, `DKD_SR_PRIMARY, 32'h2, 4'h1, 1'b0);
     @(negedge clk);
     expect_read(1'b1, `DKD_SR_PRIMARY, 32'h2);

@@ -14,41 +14,44 @@ module tb_csr;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic [     1:0] rd_ctx;
-  logic [    11:0] rd_addr;
-  logic [     1:0] rd_priv;
-  logic            rd_write;
-  logic [    31:0] rd_data;
-  logic            rd_illegal;
-  logic            we;
-  logic [     1:0] wctx;
-  logic [    11:0] waddr;
-  logic [    31:0] wdata;
-  logic            trap_valid;
-  logic [     1:0] trap_ctx;
-  logic [    31:0] trap_cause;
-  logic [    31:0] trap_epc;
-  logic [    31:0] trap_tval;
-  logic [     3:0] trap_irq_level;
-  logic [    31:0] vector;
-  logic            mret_valid;
-  logic [     1:0] mret_ctx;
-  logic [NCtx-1:0] cnt_retire_pkt;
-  logic [NCtx-1:0] irq_req;
-  logic [NCtx-1:0] loc_sched;
-  logic [NCtx-1:0] loc_buserr;
-  logic [     1:0] primary_ctx;
-  logic [NCtx*8-1:0] ctx_tid;
+  logic [        1:0] rd_ctx;
+  logic [       11:0] rd_addr;
+  logic [        1:0] rd_priv;
+  logic               rd_write;
+  logic [       31:0] rd_data;
+  logic               rd_illegal;
+  logic               we;
+  logic [        1:0] wctx;
+  logic [       11:0] waddr;
+  logic [       31:0] wdata;
+  logic               trap_valid;
+  logic [        1:0] trap_ctx;
+  logic [       31:0] trap_cause;
+  logic [       31:0] trap_epc;
+  logic [       31:0] trap_tval;
+  logic [        3:0] trap_irq_level;
+  logic [       31:0] vector;
+  logic               mret_valid;
+  logic [        1:0] mret_ctx;
+  logic [   NCtx-1:0] thread_start;
+  logic [ NCtx*4-1:0] thread_prio;
+  logic [   NCtx-1:0] thread_mmode;
+  logic [   NCtx-1:0] cnt_retire_pkt;
+  logic [   NCtx-1:0] irq_req;
+  logic [   NCtx-1:0] loc_sched;
+  logic [   NCtx-1:0] loc_buserr;
+  logic [        1:0] primary_ctx;
+  logic [ NCtx*8-1:0] ctx_tid;
   logic [NCtx*32-1:0] mepc;
   logic [NCtx*32-1:0] mtvec;
-  logic [NCtx-1:0] mstatus_mie;
+  logic [   NCtx-1:0] mstatus_mie;
   logic [NCtx*32-1:0] mie;
-  logic [NCtx*2-1:0] priv;
-  logic [NCtx*4-1:0] prio;
-  logic [NCtx*4-1:0] ctx_level;
-  logic [NCtx-1:0] ctx_irq_en;
-  logic            csr_primary_we;
-  logic [     1:0] csr_primary_wdata;
+  logic [ NCtx*2-1:0] priv;
+  logic [ NCtx*4-1:0] prio;
+  logic [ NCtx*4-1:0] ctx_level;
+  logic [   NCtx-1:0] ctx_irq_en;
+  logic               csr_primary_we;
+  logic [        1:0] csr_primary_wdata;
 
   dkd_csr u_dut (
       .clk(clk),
@@ -72,6 +75,9 @@ module tb_csr;
       .vector(vector),
       .mret_valid(mret_valid),
       .mret_ctx(mret_ctx),
+      .thread_start(thread_start),
+      .thread_prio(thread_prio),
+      .thread_mmode(thread_mmode),
       .cnt_retire_pkt(cnt_retire_pkt),
       .irq_req(irq_req),
       .loc_sched(loc_sched),
@@ -191,8 +197,10 @@ module tb_csr;
 
   function automatic logic [31:0] model_read(input int c, input logic [11:0] n);
     case (n)
-      12'h300: return {19'd0, model[c].status_mpp, 3'd0, model[c].status_mpie, 3'd0,
-                       model[c].status_mie, 3'd0};
+      12'h300:
+      return {
+        19'd0, model[c].status_mpp, 3'd0, model[c].status_mpie, 3'd0, model[c].status_mie, 3'd0
+      };
       12'h301: return MisaValue;
       12'h304: return model[c].ie;
       12'h305: return model[c].tvec;
@@ -218,9 +226,9 @@ module tb_csr;
   function automatic void model_write(input int c, input logic [11:0] n, input logic [31:0] v);
     case (n)
       12'h300: begin
-        model[c].status_mie = v[3];
+        model[c].status_mie  = v[3];
         model[c].status_mpie = v[7];
-        model[c].status_mpp = v[12:11];
+        model[c].status_mpp  = v[12:11];
       end
       12'h304: model[c].ie = v & MieMask;
       12'h305: model[c].tvec = {v[31:4], 2'b00, (v[1:0] == 2'd1) ? 2'd1 : 2'd0};
@@ -258,6 +266,17 @@ module tb_csr;
     model[c].level[3:0] = model[c].level[7:4];
   endfunction
 
+  // a started thread: its priority, its creator's privilege, status and level cleared
+  function automatic void model_start(input int c, input logic [3:0] thread_base,
+                                      input logic m_mode);
+    model[c].mode = m_mode ? PrivM : PrivU;
+    model[c].status_mie = 1'b0;
+    model[c].status_mpie = 1'b0;
+    model[c].status_mpp = PrivU;
+    model[c].level = 8'h0;
+    model[c].base_prio = thread_base;
+  endfunction
+
   function automatic logic [31:0] model_vector(input int c, input logic [31:0] cause);
     logic [31:0] base;
     base = {model[c].tvec[31:4], 4'h0};
@@ -274,6 +293,7 @@ module tb_csr;
   int mrets_done;
   int user_reads;
   int vectors_checked;
+  int starts_done;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -300,6 +320,9 @@ module tb_csr;
     trap_irq_level = '0;
     mret_valid = 1'b0;
     mret_ctx = '0;
+    thread_start = '0;
+    thread_prio = '0;
+    thread_mmode = '0;
     cnt_retire_pkt = '0;
   endtask
 
@@ -309,7 +332,8 @@ module tb_csr;
       if (priv[c*2+:2] !== model[c].mode)
         fail($sformatf("ctx %0d privilege %b, expected %b", c, priv[c*2+:2], model[c].mode));
       if (mstatus_mie[c] !== model[c].status_mie)
-        fail($sformatf("ctx %0d mstatus_mie %b, expected %b", c, mstatus_mie[c], model[c].status_mie));
+        fail($sformatf("ctx %0d mstatus_mie %b, expected %b", c, mstatus_mie[c], model[c].status_mie
+             ));
       if (mepc[c*32+:32] !== model[c].epc)
         fail($sformatf("ctx %0d mepc %08x, expected %08x", c, mepc[c*32+:32], model[c].epc));
       if (mtvec[c*32+:32] !== model[c].tvec)
@@ -319,7 +343,8 @@ module tb_csr;
       if (prio[c*4+:4] !== model[c].base_prio)
         fail($sformatf("ctx %0d prio %0d, expected %0d", c, prio[c*4+:4], model[c].base_prio));
       if (ctx_level[c*4+:4] !== model[c].level[3:0])
-        fail($sformatf("ctx %0d level %0d, expected %0d", c, ctx_level[c*4+:4], model[c].level[3:0]));
+        fail($sformatf("ctx %0d level %0d, expected %0d", c, ctx_level[c*4+:4], model[c].level[3:0]
+             ));
     end
   endtask
 
@@ -328,16 +353,23 @@ module tb_csr;
                               input logic writes);
     logic legal;
     logic [31:0] expected;
-    rd_ctx = 2'(c);
-    rd_addr = n;
-    rd_priv = mode;
+    rd_ctx   = 2'(c);
+    rd_addr  = n;
+    rd_priv  = mode;
     rd_write = writes;
     #1;
     legal = access_legal(n, mode, writes);
     illegal_checked++;
     if (rd_illegal !== !legal)
-      fail($sformatf("ctx %0d csr %03x priv %b write %b: illegal %b, expected %b", c, n, mode, writes,
-                     rd_illegal, !legal));
+      fail($sformatf(
+           "ctx %0d csr %03x priv %b write %b: illegal %b, expected %b",
+           c,
+           n,
+           mode,
+           writes,
+           rd_illegal,
+           !legal
+           ));
     if (legal) begin
       expected = model_read(c, n);
       reads_checked++;
@@ -359,11 +391,18 @@ module tb_csr;
     if (trap_valid) begin
       vectors_checked++;
       if (vector !== model_vector(int'(trap_ctx), trap_cause))
-        fail($sformatf("ctx %0d cause %08x: vector %08x, expected %08x", trap_ctx, trap_cause, vector,
-                       model_vector(int'(trap_ctx), trap_cause)));
+        fail($sformatf(
+             "ctx %0d cause %08x: vector %08x, expected %08x",
+             trap_ctx,
+             trap_cause,
+             vector,
+             model_vector(
+                 int'(trap_ctx), trap_cause
+             )
+             ));
     end
     for (int c = 0; c < NCtx; c++) begin
-      before_cycles[c] = model[c].cycles;
+      before_cycles[c]  = model[c].cycles;
       before_instret[c] = model[c].instret;
     end
     write_hit = '0;
@@ -379,6 +418,12 @@ module tb_csr;
     if (mret_valid) begin
       model_mret(int'(mret_ctx));
       mrets_done++;
+    end
+    for (int c = 0; c < NCtx; c++) begin
+      if (thread_start[c]) begin
+        model_start(c, thread_prio[c*4+:4], thread_mmode[c]);
+        starts_done++;
+      end
     end
 
     // a write of either half replaces the count of that cycle
@@ -405,7 +450,9 @@ module tb_csr;
   // source value for csrrw, csrrs and csrrc, keeping mstatus.mpp at u or m
   function automatic logic [31:0] pick_value(input logic [11:0] n);
     logic [31:0] v;
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: v = 32'h0;
       1: v = 32'hFFFF_FFFF;
       2: v = 32'h1 << $urandom_range(0, 31);
@@ -441,13 +488,17 @@ module tb_csr;
 
   function automatic logic [31:0] pick_cause(input logic irq);
     if (irq) begin
-      case ($urandom_range(0, 2))
+      case ($urandom_range(
+          0, 2
+      ))
         0: return 32'h8000_0050;
         1: return 32'h8000_0051;
         default: return 32'h8000_0000 | (32'd16 + $urandom_range(0, 63));
       endcase
     end
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return 32'd0;
       1: return 32'd1;
       2: return 32'd2;
@@ -472,7 +523,7 @@ module tb_csr;
 
   task automatic drive_mret(input int c);
     mret_valid = 1'b1;
-    mret_ctx = 2'(c);
+    mret_ctx   = 2'(c);
   endtask
 
   task automatic do_reset();
@@ -531,8 +582,14 @@ module tb_csr;
 
   // mtvec fields and the vector of every interrupt code in both modes
   task automatic vector_sweep();
-    logic [31:0] patterns[6] = '{32'h0000_0000, 32'h0000_0001, 32'h0000_0002, 32'h0000_0003,
-                                 32'hFFFF_FFFF, 32'h1234_567D};
+    logic [31:0] patterns[6] = '{
+        32'h0000_0000,
+        32'h0000_0001,
+        32'h0000_0002,
+        32'h0000_0003,
+        32'hFFFF_FFFF,
+        32'h1234_567D
+    };
     foreach (patterns[i]) begin
       for (int c = 0; c < NCtx; c++) begin
         csr_instruction(c, 12'h305, 0, patterns[i] ^ (32'h100 * c), 1'b0);
@@ -541,12 +598,20 @@ module tb_csr;
       end
       for (int code = 0; code < 82; code++) begin
         for (int c = 0; c < NCtx; c++) begin
-          trap_ctx = 2'(c);
+          trap_ctx   = 2'(c);
           trap_cause = (code >= 16) ? (32'h8000_0000 | code) : 32'(code % 12);
           #1;
           if (vector !== model_vector(c, trap_cause))
-            fail($sformatf("ctx %0d mtvec %08x cause %08x: vector %08x, expected %08x", c,
-                           model[c].tvec, trap_cause, vector, model_vector(c, trap_cause)));
+            fail($sformatf(
+                 "ctx %0d mtvec %08x cause %08x: vector %08x, expected %08x",
+                 c,
+                 model[c].tvec,
+                 trap_cause,
+                 vector,
+                 model_vector(
+                     c, trap_cause
+                 )
+                 ));
         end
       end
       idle_inputs();
@@ -567,13 +632,26 @@ module tb_csr;
         logic [11:0] n;
         int op;
         logic [31:0] source;
-        n = ($urandom_range(0, 19) == 0) ? 12'($urandom()) : CsrList[$urandom_range(0, NumCsr - 1)];
+        n = ($urandom_range(0, 19) == 0) ? 12'($urandom()) : CsrList[$urandom_range(0, NumCsr-1)];
         op = $urandom_range(0, 2);
         source = pick_value(n);
         csr_instruction(c, n, op, source, (source == 0) || ($urandom_range(0, 3) == 0));
       end
-      if ($urandom_range(0, 99) < 8) drive_trap($urandom_range(0, NCtx - 1), 1'($urandom_range(0, 1)));
+      if ($urandom_range(0, 99) < 8)
+        drive_trap($urandom_range(0, NCtx - 1), 1'($urandom_range(0, 1)));
       else if ($urandom_range(0, 99) < 8) drive_mret($urandom_range(0, NCtx - 1));
+
+      // a thread starts only in a context with no other csr update in that cycle
+      for (int t = 0; t < NCtx; t++) begin
+        if (!(we && wctx == t) && !(trap_valid && trap_ctx == t) && !(mret_valid && mret_ctx == t)
+            && $urandom_range(
+                0, 99
+            ) < 3) begin
+          thread_start[t] = 1'b1;
+          thread_prio[t*4+:4] = 4'($urandom());
+          thread_mmode[t] = 1'($urandom());
+        end
+      end
       step();
     end
   endtask
@@ -588,6 +666,7 @@ module tb_csr;
     mrets_done = 0;
     user_reads = 0;
     vectors_checked = 0;
+    starts_done = 0;
     irq_req = '0;
     loc_sched = '0;
     loc_buserr = '0;
@@ -643,9 +722,11 @@ module tb_csr;
     check_access(1, 12'h340, PrivM, 1'b0);
     reset_values();
 
-    $display("csr: %0d reads, %0d legality checks (%0d u-mode reads), %0d writes, %0d traps, %0d vectors, %0d returns",
-             reads_checked, illegal_checked, user_reads, writes_done, traps_done, vectors_checked, mrets_done);
-    if (traps_done < 100 || mrets_done < 100 || writes_done < 1000)
+    $display(
+        "csr: %0d reads, %0d legality checks (%0d u-mode reads), %0d writes, %0d traps, %0d vectors, %0d returns, %0d thread starts",
+        reads_checked, illegal_checked, user_reads, writes_done, traps_done, vectors_checked,
+        mrets_done, starts_done);
+    if (traps_done < 100 || mrets_done < 100 || writes_done < 1000 || starts_done < 100)
       fail("random phase too thin");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -28,6 +28,7 @@ module tb_div;
   logic [NCtx*SeqW-1:0] fl_seq;
   logic [     NCtx-1:0] cm_valid;
   logic [NCtx*SeqW-1:0] cm_seq;
+  logic [     NCtx-1:0] cancel;
   logic [     NCtx-1:0] res_valid;
   logic [  NCtx*32-1:0] res_data;
   logic [   NCtx*5-1:0] res_rd;
@@ -50,6 +51,7 @@ module tb_div;
       .fl_seq(fl_seq),
       .cm_valid(cm_valid),
       .cm_seq(cm_seq),
+      .cancel(cancel),
       .res_valid(res_valid),
       .res_data(res_data),
       .res_rd(res_rd),
@@ -105,6 +107,7 @@ module tb_div;
   int started;
   int finished;
   int killed;
+  int cancelled;
   int late_commits;
 
   initial begin
@@ -112,6 +115,7 @@ module tb_div;
     started = 0;
     finished = 0;
     killed = 0;
+    cancelled = 0;
     late_commits = 0;
     for (int c = 0; c < NCtx; c++) begin
       pending[c] = 1'b0;
@@ -173,6 +177,12 @@ module tb_div;
           pending[c] = 1'b0;
           killed++;
         end
+
+        // an exit cancels the divide whether or not its packet has committed
+        if (pending[c] && cancel[c]) begin
+          pending[c] = 1'b0;
+          cancelled++;
+        end
       end
       if (start_valid) begin
         logic start_killed;
@@ -212,6 +222,7 @@ module tb_div;
     fl_seq = '0;
     cm_valid = '0;
     cm_seq = '0;
+    cancel = '0;
     res_ack = '0;
   endtask
 
@@ -462,6 +473,11 @@ module tb_div;
         end
       end
 
+      // exits, which cancel committed and uncommitted divides alike
+      for (int c = 0; c < NCtx; c++) begin
+        if (pending[c] && $urandom_range(0, 199) == 0) cancel[c] = 1'b1;
+      end
+
       // a new divide on a free context
       if ($urandom_range(0, 5) == 0) begin
         int c;
@@ -517,9 +533,11 @@ module tb_div;
     rst_n = 1'b1;
     single_divide(`DKD_DIV_REM, -32'd100, 32'd9);
 
-    $display("divides started %0d, finished %0d, killed %0d, committed after finish %0d", started,
-             finished, killed, late_commits);
-    if (killed < 50 || late_commits < 20) $fatal(1, "random phase missed kills or late commits");
+    $display(
+        "divides started %0d, finished %0d, killed %0d, cancelled %0d, committed after finish %0d",
+        started, finished, killed, cancelled, late_commits);
+    if (killed < 50 || cancelled < 20 || late_commits < 20)
+      $fatal(1, "random phase missed kills, cancels or late commits");
     $display("TEST PASSED");
     $finish;
   end
