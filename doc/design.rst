@@ -353,6 +353,53 @@ with its PC at the join packet, and a resume retries the join.
 The scheduler state is readable over APB: ``CTX_STATE``, ``CTX_TID`` and
 ``RQ_COUNT``.
 
+A thread operation waits at WB with its packet, like a load that cannot finish
+in EX2, and from the next cycle it raises a request to the scheduler. A create
+or exit request becomes eligible once the context's store buffer is empty and
+every device write of the context has its response, the condition of FENCE. A
+request is withdrawn while an interrupt or a halt waits for the context's
+packet boundary, and that boundary is not taken in the cycle in which the
+scheduler answers, so an operation takes effect exactly once or not at all.
+The scheduler serves one eligible request per cycle and answers in the next
+cycle, in which the packet commits.
+
+=================================== ==========================================
+Operation                           Commit, cycles after the packet is at WB
+=================================== ==========================================
+create, exit, join that completes   2 on the primary with an empty store
+at once                             buffer and no device write outstanding
+join that sleeps                    1 after the step of its target's exit
+=================================== ==========================================
+
+A joiner keeps its packet at WB and its context in the join state. An
+interrupt that the joiner can take wakes it into its handler, and a pending
+interrupt that it cannot take (its ``mie`` bit clear, or ``mstatus.MIE`` clear
+in M mode) leaves it asleep. A debug halt of a free context is taken at once,
+but a create that starts a thread there in the same cycle wins, and the halt
+is then taken at the thread's first packet boundary.
+
+A thread that a create starts in a free context starts in the cycle after the
+step. A thread that an exit starts in the freed context starts one cycle
+later, after the exit packet has committed. The start flushes the context,
+redirects fetch to the entry, writes ``a0`` through write port 0 of the bank
+and sets ``prio``, the privilege, ``mstatus`` and ``level``. The exit's commit
+cancels the context's divide, including a divide whose packet has committed,
+and a result that is ready in that cycle is not written.
+
+The ready queue holds, in flops, the entry address bits 31:4, the argument,
+the priority, the identifier and the creator's privilege of each of its 16
+entries. An age matrix of 120 bits records which of two entries was appended
+first. The head is the valid entry that no other valid entry beats on priority
+or, at equal priority, on age, so the choice is one comparison per pair of
+entries. A create appends to the lowest free entry.
+
+The next identifier is kept ready in a register. A create that makes a thread
+takes it and moves the register to the first of the 20 values after it that no
+context and no queued thread holds. At most 19 values are held when a create
+succeeds, so one of them is free. An exit whose identifier lies between the
+last identifier issued and the prepared one makes the freed identifier the
+prepared one.
+
 Interrupts
 ----------
 
