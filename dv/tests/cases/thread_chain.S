@@ -1,6 +1,9 @@
 .include "dkd_test.inc"
 
-# words of shared: 0 creator's value, 4 b's result, 8 a's result, 12 go for b
+# words of shared: 0 creator's value, 4 b's result, 8 a's result, 12 go for b,
+# 16 the sleeper's result
+
+.equ CFG_SRC0_CTX1, 1 | DKD_INTC_EN | (1 << DKD_INTC_TARGET_SHIFT)
 
   test_begin
 
@@ -32,6 +35,23 @@ test_main:
   li32 a6, DKD_SYS_BASE
   pkt nop, nop, nop, "lw a7, DKD_SR_CTX_TID(a6)"
   check_eq a7, 0x00000001
+
+# a join on a thread asleep in wfi sleeps until that thread has exited
+  li32 a5, DKD_SYS_BASE + DKD_SR_INTC_CFG0
+  pkt "addi a4, x0, CFG_SRC0_CTX1"
+  pkt nop, nop, nop, "sw a4, 0(a5)"
+  li32 s1, sleeper
+  li32 s3, irq_setter
+  pkt nop, nop, nop, "tcreate s4, s1, s0, 0"
+  pkt nop, nop, nop, "tcreate s5, s3, s0, 0"
+  check_eq s4, 5
+  check_eq s5, 6
+  pkt nop, nop, nop, "tjoin s4"
+  pkt nop, nop, nop, "lw a2, 16(s0)"
+  check_eq a2, 0x77
+  li32 a3, DKD_TB_IRQ_LO
+  pkt nop, nop, nop, "sw x0, 0(a3)"
+  pkt nop, nop, nop, "tjoin s5"
   pkt nop, nop, nop, "jal x0, test_pass"
 
 # b: reads the creator's value, waits for go, stores in its last packets and
@@ -61,10 +81,28 @@ setter_loop:
   pkt nop, nop, nop, "sw t1, 12(a0)"
   pkt nop, nop, nop, "texit"
 
+# waits for source 0 with interrupts disabled, so the wake continues after wfi
+sleeper:
+  li32 t0, MIE_MEIE
+  pkt nop, nop, nop, "csrw mie, t0"
+  pkt nop, nop, nop, "wfi"
+  pkt "addi t1, x0, 0x77"
+  pkt nop, nop, nop, "sw t1, 16(a0)"
+  pkt nop, nop, nop, "texit"
+
+irq_setter:
+  pkt "addi t0, x0, 300"
+irq_setter_loop:
+  pkt "addi t0, t0, -1", nop, nop, "bne t0, x0, irq_setter_loop"
+  li32 t2, DKD_TB_IRQ_LO
+  pkt "addi t1, x0, 1"
+  pkt nop, nop, nop, "sw t1, 0(t2)"
+  pkt nop, nop, nop, "texit"
+
   trap_recorder
   test_end
 
   .data
   .balign 16
 shared:
-  .space 16
+  .space 32
