@@ -42,8 +42,8 @@ Units
      - ``dkd_alu``, ``dkd_mac``, ``dkd_div``, ``dkd_bru``
      - two ALUs, the MAC, the shared divider, branches
    * - Control
-     - ``dkd_csr``, ``dkd_sched``, ``dkd_intc``, ``dkd_debug``
-     - CSRs, context states, interrupts, halt and resume
+     - ``dkd_csr``, ``dkd_sched``, ``dkd_sched_rq``, ``dkd_intc``, ``dkd_debug``
+     - CSRs, context states and thread operations, interrupts, halt and resume
    * - Load/store
      - ``dkd_lsu``, ``dkd_dtcm``, ``dkd_stbuf``
      - D-TCM banks, store buffers, device path, LR/SC

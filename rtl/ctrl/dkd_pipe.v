@@ -91,16 +91,33 @@ module dkd_pipe (
     input  wire [            `DKD_NCTX-1:0] loc_sched,
 
     // scheduler
-    input  wire [`DKD_NCTX*`DKD_CST_W-1:0] ctx_state,
-    input  wire [           `DKD_NCTX-1:0] halt_req,
-    input  wire [           `DKD_NCTX-1:0] wake,
-    output wire [           `DKD_NCTX-1:0] halt_done,
-    output wire [           `DKD_NCTX-1:0] wfi_sleep,
-    output wire [ `DKD_NCTX*`DKD_XLEN-1:0] ctx_pc,
-    input  wire [           `DKD_NCTX-1:0] sched_start_valid,
-    input  wire [ `DKD_NCTX*`DKD_XLEN-1:0] sched_start_pc,
-    input  wire [          `DKD_CTX_W-1:0] primary_ctx,
-    input  wire                            primary_valid,
+    input  wire [ `DKD_NCTX*`DKD_CST_W-1:0] ctx_state,
+    input  wire [            `DKD_NCTX-1:0] halt_req,
+    input  wire [            `DKD_NCTX-1:0] wake,
+    output wire [            `DKD_NCTX-1:0] halt_done,
+    output wire [            `DKD_NCTX-1:0] wfi_sleep,
+    output wire [  `DKD_NCTX*`DKD_XLEN-1:0] ctx_pc,
+    input  wire [            `DKD_NCTX-1:0] sched_start_valid,
+    input  wire [  `DKD_NCTX*`DKD_XLEN-1:0] sched_start_pc,
+    input  wire [            `DKD_NCTX-1:0] start_thread,
+    input  wire [  `DKD_NCTX*`DKD_XLEN-1:0] start_arg,
+    input  wire [`DKD_NCTX*`DKD_PRIO_W-1:0] start_prio,
+    input  wire [            `DKD_NCTX-1:0] start_mmode,
+    input  wire [           `DKD_CTX_W-1:0] primary_ctx,
+    input  wire                             primary_valid,
+
+    // thread operations
+    output wire                            thr_valid,
+    output wire [          `DKD_CTX_W-1:0] thr_ctx,
+    output wire [           `DKD_OP_W-1:0] thr_op,
+    output wire [           `DKD_XLEN-1:0] thr_rs1,
+    output wire [           `DKD_XLEN-1:0] thr_rs2,
+    output wire [         `DKD_PRIO_W-1:0] thr_prio,
+    output wire [           `DKD_NCTX-1:0] thr_req,
+    output wire [           `DKD_NCTX-1:0] irq_ready,
+    input  wire [           `DKD_NCTX-1:0] thr_done,
+    input  wire [`DKD_NCTX*`DKD_TID_W-1:0] thr_result,
+    input  wire [           `DKD_NCTX-1:0] div_cancel,
 
     // csr values used elsewhere
     output wire [`DKD_NCTX*`DKD_PRIO_W-1:0] prio,
@@ -109,6 +126,7 @@ module dkd_pipe (
     output wire                             csr_primary_we,
     output wire [           `DKD_CTX_W-1:0] csr_primary_wdata,
     input  wire [ `DKD_NCTX*`DKD_TID_W-1:0] ctx_tid,
+    output wire [          `DKD_NCTX*2-1:0] ctx_priv,
 
     // counter events
     output wire [  `DKD_NCTX-1:0] cnt_retire_pkt,
@@ -171,6 +189,7 @@ module dkd_pipe (
   wire [NSlot-1:0] ex2_last;
   wire [NSlot*NposW-1:0] ex2_npos;
   wire [NSlot*XLen-1:0] ex2_result;
+  wire [XLen-1:0] ex2_arg;
   wire ex2_br_misalign;
   wire [XLen-1:0] ex2_br_next_pc;
 
@@ -200,6 +219,8 @@ module dkd_pipe (
   wire wb_csr_we;
   wire [CsrNumW-1:0] wb_csr_addr;
   wire [XLen-1:0] wb_csr_wdata;
+  wire wb_thr;
+  wire [XLen-1:0] wb_thr_arg;
 
   // resolved branch
   wire [SeqW-1:0] br_seq;
@@ -348,6 +369,7 @@ module dkd_pipe (
       .ex2_last         (ex2_last),
       .ex2_npos         (ex2_npos),
       .ex2_result       (ex2_result),
+      .ex2_arg          (ex2_arg),
       .ex2_br_misalign  (ex2_br_misalign),
       .ex2_br_next_pc   (ex2_br_next_pc)
   );
@@ -403,6 +425,7 @@ module dkd_pipe (
       .fl_seq       (fl_seq),
       .cm_valid     (cm_valid),
       .cm_seq       (cm_seq),
+      .cancel       (div_cancel),
       .res_valid    (res_valid),
       .res_data     (res_data),
       .res_rd       (res_rd),
@@ -435,6 +458,7 @@ module dkd_pipe (
       .ex2_last(ex2_last),
       .ex2_npos(ex2_npos),
       .ex2_result(ex2_result),
+      .ex2_arg(ex2_arg),
       .ex2_br_misalign(ex2_br_misalign),
       .ex2_br_next_pc(ex2_br_next_pc),
       .fl_kill_all(fl_kill_all),
@@ -487,7 +511,11 @@ module dkd_pipe (
       .wb_fencei(wb_fencei),
       .wb_csr_we(wb_csr_we),
       .wb_csr_addr(wb_csr_addr),
-      .wb_csr_wdata(wb_csr_wdata)
+      .wb_csr_wdata(wb_csr_wdata),
+      .wb_thr(wb_thr),
+      .wb_thr_op(thr_op),
+      .wb_thr_arg(wb_thr_arg),
+      .wb_thr_prio(thr_prio)
   );
 
   // csr file
@@ -534,6 +562,9 @@ module dkd_pipe (
       .vector           (trap_vector),
       .mret_valid       (mret_valid),
       .mret_ctx         (mret_ctx),
+      .thread_start     (sched_start_valid & start_thread),
+      .thread_prio      (start_prio),
+      .thread_mmode     (start_mmode),
       .cnt_retire_pkt   (cnt_retire_pkt),
       .irq_req          (irq_req),
       .loc_sched        (loc_sched),
@@ -551,6 +582,13 @@ module dkd_pipe (
       .csr_primary_we   (csr_primary_we),
       .csr_primary_wdata(csr_primary_wdata)
   );
+
+  // thread operation at wb, its operands go to the scheduler
+  assign thr_valid = wb_valid[LsSlot] && wb_thr;
+  assign thr_ctx   = wb_ctx[LsSlot*CtxW+:CtxW];
+  assign thr_rs1   = wb_data[LsSlot*XLen+:XLen];
+  assign thr_rs2   = wb_thr_arg;
+  assign ctx_priv  = priv;
 
   // wb
   /* verilator lint_off UNUSEDSIGNAL */
@@ -616,6 +654,7 @@ module dkd_pipe (
       .wb_csr_we(wb_csr_we),
       .wb_csr_addr(wb_csr_addr),
       .wb_csr_wdata(wb_csr_wdata),
+      .wb_thr(wb_thr),
       .br_valid(bp_upd_valid),
       .br_ctx(bp_upd_ctx),
       .br_seq(br_seq),
@@ -646,6 +685,13 @@ module dkd_pipe (
       .wake(wake),
       .sched_start_valid(sched_start_valid),
       .sched_start_pc(sched_start_pc),
+      .sched_start_thread(start_thread),
+      .sched_start_arg(start_arg),
+      .thr_done(thr_done),
+      .thr_result(thr_result),
+      .div_cancel(div_cancel),
+      .thr_req(thr_req),
+      .irq_ready(irq_ready),
       .primary_ctx(primary_ctx),
       .primary_valid(primary_valid),
       .halt_done(halt_done),

@@ -69,6 +69,7 @@ module dkd_pipe_ex1 (
     output wire [           `DKD_NSLOT-1:0] ex2_last,
     output wire [         `DKD_NSLOT*3-1:0] ex2_npos,
     output wire [ `DKD_NSLOT*`DKD_XLEN-1:0] ex2_result,
+    output wire [            `DKD_XLEN-1:0] ex2_arg,
     output wire                             ex2_br_misalign,
     output wire [            `DKD_XLEN-1:0] ex2_br_next_pc
 );
@@ -124,6 +125,7 @@ module dkd_pipe_ex1 (
   reg [NSlot-1:0] ex2_last_reg;
   reg [NSlot*NposW-1:0] ex2_npos_reg;
   reg [NSlot*XLen-1:0] ex2_result_reg;
+  reg [XLen-1:0] ex2_arg_reg;
   reg ex2_br_misalign_reg;
   reg [XLen-1:0] ex2_br_next_pc_reg;
 
@@ -282,7 +284,11 @@ module dkd_pipe_ex1 (
   always @(*) begin
     ex1_result = {NSlot * XLen{1'b0}};
     ex1_result[0+:NAlu*XLen] = alu_result;
-    ex1_result[LsSlot*XLen+:XLen] = (ex1_fu3 == `DKD_FU_CSR) ? csr_src : br_link;
+    case (ex1_fu3)
+      `DKD_FU_CSR: ex1_result[LsSlot*XLen+:XLen] = csr_src;
+      `DKD_FU_THR: ex1_result[LsSlot*XLen+:XLen] = ex1_rs1[LsSlot*XLen+:XLen];
+      default: ex1_result[LsSlot*XLen+:XLen] = br_link;
+    endcase
   end
 
   integer ex1_slot;
@@ -311,6 +317,7 @@ module dkd_pipe_ex1 (
     ex2_last_reg <= ex1_last;
     ex2_npos_reg <= ex1_npos;
     ex2_result_reg <= ex1_result;
+    ex2_arg_reg <= ex1_rs2[LsSlot*XLen+:XLen];
     ex2_br_misalign_reg <= br_valid && br_misalign;
     ex2_br_next_pc_reg <= (ex1_fu3 == `DKD_FU_BRU) ? bru_next_pc : ex1_pc3 + PktBytes;
   end
@@ -328,6 +335,7 @@ module dkd_pipe_ex1 (
   assign ex2_last = ex2_last_reg;
   assign ex2_npos = ex2_npos_reg;
   assign ex2_result = ex2_result_reg;
+  assign ex2_arg = ex2_arg_reg;
   assign ex2_br_misalign = ex2_br_misalign_reg;
   assign ex2_br_next_pc = ex2_br_next_pc_reg;
 

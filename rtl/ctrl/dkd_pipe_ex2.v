@@ -14,6 +14,7 @@ module dkd_pipe_ex2 (
     input wire [           `DKD_NSLOT-1:0] ex2_last,
     input wire [         `DKD_NSLOT*3-1:0] ex2_npos,
     input wire [ `DKD_NSLOT*`DKD_XLEN-1:0] ex2_result,
+    input wire [            `DKD_XLEN-1:0] ex2_arg,
     input wire                             ex2_br_misalign,
     input wire [            `DKD_XLEN-1:0] ex2_br_next_pc,
 
@@ -78,7 +79,11 @@ module dkd_pipe_ex2 (
     output wire                             wb_fencei,
     output wire                             wb_csr_we,
     output wire [                     11:0] wb_csr_addr,
-    output wire [            `DKD_XLEN-1:0] wb_csr_wdata
+    output wire [            `DKD_XLEN-1:0] wb_csr_wdata,
+    output wire                             wb_thr,
+    output wire [            `DKD_OP_W-1:0] wb_thr_op,
+    output wire [            `DKD_XLEN-1:0] wb_thr_arg,
+    output wire [          `DKD_PRIO_W-1:0] wb_thr_prio
 );
 
   localparam integer XLen = `DKD_XLEN;
@@ -97,6 +102,8 @@ module dkd_pipe_ex2 (
   localparam integer NposW = 3;
   localparam integer CsrNumW = 12;
   localparam integer ZimmLsb = 12;
+  localparam integer PrioW = `DKD_PRIO_W;
+  localparam integer AlignW = $clog2(`DKD_PKT_BYTES);
   localparam integer MacSlot = 2;
   localparam integer LsSlot = 3;
   localparam [SeqW-1:0] YoungSpan = 4'd8;
@@ -160,6 +167,10 @@ module dkd_pipe_ex2 (
   reg wb_csr_we_reg;
   reg [CsrNumW-1:0] wb_csr_addr_reg;
   reg [XLen-1:0] wb_csr_wdata_reg;
+  reg wb_thr_reg;
+  reg [OpW-1:0] wb_thr_op_reg;
+  reg [XLen-1:0] wb_thr_arg_reg;
+  reg [PrioW-1:0] wb_thr_prio_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // a stage reads only some fields of the uop
@@ -234,7 +245,11 @@ module dkd_pipe_ex2 (
       tval3  = ex2_imm3;
     end else begin
       case (ex2_fu3)
-        `DKD_FU_THR: exc3 = 1'b1;
+        `DKD_FU_THR: begin
+          exc3   = (ex2_op3 == `DKD_THR_CREATE) && (csr_src_reg[AlignW-1:0] != {AlignW{1'b0}});
+          cause3 = `DKD_EXC_INSN_MISALIGN;
+          tval3  = csr_src_reg;
+        end
         `DKD_FU_CSR: exc3 = csr_illegal;
         `DKD_FU_SYS: begin
           case (ex2_op3)
@@ -260,6 +275,7 @@ module dkd_pipe_ex2 (
   end
 
   wire ex2_sys = (ex2_fu3 == `DKD_FU_SYS) && !ex2_uop3[`DKD_UOP_ILL];
+  wire ex2_thr = (ex2_fu3 == `DKD_FU_THR) && !ex2_uop3[`DKD_UOP_ILL] && !exc3;
   wire ex2_load_wait = (ex2_fu3 == `DKD_FU_LSU) && ls_ex2_wait && !ls_ex2_fault;
 
   // wb stage results
@@ -336,6 +352,10 @@ module dkd_pipe_ex2 (
     wb_csr_we_reg <= csr_write && !csr_illegal;
     wb_csr_addr_reg <= ex2_imm3[CsrNumW-1:0];
     wb_csr_wdata_reg <= csr_new;
+    wb_thr_reg <= ex2_thr;
+    wb_thr_op_reg <= ex2_op3;
+    wb_thr_arg_reg <= ex2_arg;
+    wb_thr_prio_reg <= ex2_imm3[PrioW-1:0];
   end
 
   assign csr_rd_ctx = ex2_ctx3;
@@ -369,5 +389,9 @@ module dkd_pipe_ex2 (
   assign wb_csr_we = wb_csr_we_reg;
   assign wb_csr_addr = wb_csr_addr_reg;
   assign wb_csr_wdata = wb_csr_wdata_reg;
+  assign wb_thr = wb_thr_reg;
+  assign wb_thr_op = wb_thr_op_reg;
+  assign wb_thr_arg = wb_thr_arg_reg;
+  assign wb_thr_prio = wb_thr_prio_reg;
 
 endmodule

@@ -41,6 +41,7 @@ module dkd_trap (
     input wire                             wb_csr_we,
     input wire [                     11:0] wb_csr_addr,
     input wire [            `DKD_XLEN-1:0] wb_csr_wdata,
+    input wire                             wb_thr,
 
     // branch resolved in ex1
     input wire                  br_valid,
@@ -81,6 +82,13 @@ module dkd_trap (
     input  wire [           `DKD_NCTX-1:0] wake,
     input  wire [           `DKD_NCTX-1:0] sched_start_valid,
     input  wire [ `DKD_NCTX*`DKD_XLEN-1:0] sched_start_pc,
+    input  wire [           `DKD_NCTX-1:0] sched_start_thread,
+    input  wire [ `DKD_NCTX*`DKD_XLEN-1:0] sched_start_arg,
+    input  wire [           `DKD_NCTX-1:0] thr_done,
+    input  wire [`DKD_NCTX*`DKD_TID_W-1:0] thr_result,
+    input  wire [           `DKD_NCTX-1:0] div_cancel,
+    output wire [           `DKD_NCTX-1:0] thr_req,
+    output wire [           `DKD_NCTX-1:0] irq_ready,
     input  wire [          `DKD_CTX_W-1:0] primary_ctx,
     input  wire                            primary_valid,
     output wire [           `DKD_NCTX-1:0] halt_done,
@@ -171,6 +179,7 @@ module dkd_trap (
   localparam integer AccW = `DKD_ACC_W;
   localparam integer AccIdxW = $clog2(`DKD_NACC);
   localparam integer CstW = `DKD_CST_W;
+  localparam integer TidW = `DKD_TID_W;
   localparam integer RegW = 5;
   localparam integer NposW = 3;
   localparam integer CodeW = 7;
@@ -242,6 +251,7 @@ module dkd_trap (
           .wb_csr_we(wb_csr_we),
           .wb_csr_addr(wb_csr_addr),
           .wb_csr_wdata(wb_csr_wdata),
+          .wb_thr(wb_thr),
           .br_valid(br_valid),
           .br_ctx(br_ctx),
           .br_seq(br_seq),
@@ -272,6 +282,13 @@ module dkd_trap (
           .wake(wake[ctx]),
           .sched_start_valid(sched_start_valid[ctx]),
           .sched_start_pc(sched_start_pc[ctx*XLen+:XLen]),
+          .sched_start_thread(sched_start_thread[ctx]),
+          .sched_start_arg(sched_start_arg[ctx*XLen+:XLen]),
+          .thr_done(thr_done[ctx]),
+          .thr_result(thr_result[ctx*TidW+:TidW]),
+          .div_cancel(div_cancel[ctx]),
+          .thr_req(thr_req[ctx]),
+          .irq_ready(irq_ready[ctx]),
           .halt_done(halt_done[ctx]),
           .wfi_sleep(wfi_sleep[ctx]),
           .ctx_pc(ctx_pc[ctx*XLen+:XLen]),

@@ -43,6 +43,7 @@ module dkd_trap_ctx #(
     input wire                             wb_csr_we,
     input wire [                     11:0] wb_csr_addr,
     input wire [            `DKD_XLEN-1:0] wb_csr_wdata,
+    input wire                             wb_thr,
 
     // branch resolved in ex1
     input wire                  br_valid,
@@ -83,6 +84,13 @@ module dkd_trap_ctx #(
     input  wire                  wake,
     input  wire                  sched_start_valid,
     input  wire [ `DKD_XLEN-1:0] sched_start_pc,
+    input  wire                  sched_start_thread,
+    input  wire [ `DKD_XLEN-1:0] sched_start_arg,
+    input  wire                  thr_done,
+    input  wire [`DKD_TID_W-1:0] thr_result,
+    input  wire                  div_cancel,
+    output wire                  thr_req,
+    output wire                  irq_ready,
     output wire                  halt_done,
     output wire                  wfi_sleep,
     output wire [ `DKD_XLEN-1:0] ctx_pc,
@@ -186,6 +194,9 @@ module dkd_trap_ctx #(
   localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
   localparam [CodeW-1:0] CodeSched = `DKD_IRQ_CODE_SCHED;
   localparam [CodeW-1:0] CodeBuserr = `DKD_IRQ_CODE_BUSERR;
+  localparam integer TidW = `DKD_TID_W;
+  localparam integer ArgPort = 0;
+  localparam [RegW-1:0] RegA0 = 5'd10;
 
   // seq is younger than ref when (seq - ref) mod 16 lies in 1..8
   function automatic younger;
@@ -223,6 +234,9 @@ module dkd_trap_ctx #(
   reg wait_reg;
   reg [RegW-1:0] wait_rd_reg;
   reg wait_we_reg;
+  reg thr_wait_reg;
+  reg [RegW-1:0] thr_rd_reg;
+  reg thr_we_reg;
   reg [XLen-1:0] ctx_pc_reg;
   reg stopped_reg;
   reg take_reg;
@@ -288,8 +302,10 @@ module dkd_trap_ctx #(
   wire want_irq = global_en && (take_sched || take_buserr || take_ext);
   wire running = (ctx_state == `DKD_CST_RUN) && !stopped_reg;
   wire want_irq_run = want_irq && running;
-  // a context asleep in wfi has nothing in flight, so its halt is taken like a running one
-  wire want_halt = halt_req && ((ctx_state == `DKD_CST_RUN) || (ctx_state == `DKD_CST_WFI));
+  // a context asleep in wfi or a join has nothing else in flight, so its halt is taken like a
+  // running one
+  wire want_halt = halt_req && ((ctx_state == `DKD_CST_RUN) || (ctx_state == `DKD_CST_WFI)
+      || (ctx_state == `DKD_CST_JOIN));
   wire hold_req = want_irq_run || want_halt;
   wire local_irq = take_sched || take_buserr;
   wire [CodeW-1:0] code = take_sched ? CodeSched : take_buserr ? CodeBuserr : irq_code;
@@ -302,8 +318,14 @@ module dkd_trap_ctx #(
   wire [XLen-1:0] irq_vector = vector_mode ?
       vec_base + ({{(XLen - CodeW) {1'b0}}, code} << `DKD_VEC_SHIFT) : vec_base;
 
+  // A thread operation waits at WB until the scheduler answers. Its answer holds off a
+  // boundary, because the operation has then taken effect and its packet must commit.
+  wire thr_new = s3_hit && wb_thr && !wb_exc;
+  wire thr_fin = thr_wait_reg && thr_done;
+  wire thr_after = thr_new || (thr_wait_reg && !thr_done);
+
   // irrevocable waits and pending csr updates hold off a boundary
-  wire blocked = csr_pend || (wait_reg && ls_wb_irrevocable);
+  wire blocked = csr_pend || (wait_reg && ls_wb_irrevocable) || thr_fin;
   wire take_now = take_reg && !blocked && (want_irq_run || want_halt);
 
   // wb events
@@ -314,7 +336,8 @@ module dkd_trap_ctx #(
   wire done_now = wait_reg && ls_wb_done && !ls_wb_fault;
   wire last_seen = pkt_last || hold_last_reg;
   wire wait_after = wait_new || (wait_reg && !done_now);
-  wire complete = (wb_any || done_now) && last_seen && !wait_after && !exc_now;
+  wire complete = (wb_any || done_now || thr_fin) && last_seen && !wait_after && !thr_after
+      && !exc_now;
 
   // one event per cycle, in this order
   wire ev_start = sched_start_valid;
@@ -363,6 +386,10 @@ module dkd_trap_ctx #(
         port_we[port] = 1'b1;
         port_rd[port*RegW+:RegW] = wait_rd_reg;
         port_data[port*XLen+:XLen] = ls_wb_rdata;
+      end else if ((port == LsPort) && thr_fin && thr_we_reg) begin
+        port_we[port] = 1'b1;
+        port_rd[port*RegW+:RegW] = thr_rd_reg;
+        port_data[port*XLen+:XLen] = {{(XLen - TidW) {1'b0}}, thr_result};
       end else begin
         port_we[port] = hold_we_reg[port];
         port_rd[port*RegW+:RegW] = hold_rd_reg[port];
@@ -376,8 +403,9 @@ module dkd_trap_ctx #(
   wire [AccIdxW-1:0] cm_acc = (s2_hit && wb_acc_we) ? wb_acc : hold_acc_reg;
   wire [AccW-1:0] cm_acc_data = (s2_hit && wb_acc_we) ? wb_acc_data : hold_acc_data_reg;
 
-  // a finished divide takes port 2 only when the commit leaves it idle
-  wire div_write = res_valid && !commit_we[DivPort];
+  // a finished divide takes port 2 only when the commit leaves it idle, and never after an exit
+  wire div_write = res_valid && !commit_we[DivPort] && !div_cancel;
+  wire arg_write = ev_start && sched_start_thread;
 
   reg [NSlot-1:0] bank_we_ctx;
   reg [NSlot*RegW-1:0] bank_waddr_ctx;
@@ -391,6 +419,11 @@ module dkd_trap_ctx #(
       bank_we_ctx[DivPort] = 1'b1;
       bank_waddr_ctx[DivPort*RegW+:RegW] = res_rd;
       bank_wdata_ctx[DivPort*XLen+:XLen] = res_data;
+    end
+    if (arg_write) begin
+      bank_we_ctx[ArgPort] = 1'b1;
+      bank_waddr_ctx[ArgPort*RegW+:RegW] = RegA0;
+      bank_wdata_ctx[ArgPort*XLen+:XLen] = sched_start_arg;
     end
   end
 
@@ -531,6 +564,9 @@ module dkd_trap_ctx #(
       wait_reg <= 1'b0;
       wait_we_reg <= 1'b0;
       wait_rd_reg <= {RegW{1'b0}};
+      thr_wait_reg <= 1'b0;
+      thr_we_reg <= 1'b0;
+      thr_rd_reg <= {RegW{1'b0}};
     end else if (kill_ctx || ev_commit) begin
       hold_pkt_reg <= 1'b0;
       hold_last_reg <= 1'b0;
@@ -538,7 +574,13 @@ module dkd_trap_ctx #(
       hold_acc_we_reg <= 1'b0;
       hold_s3_reg <= 1'b0;
       wait_reg <= 1'b0;
+      thr_wait_reg <= 1'b0;
     end else begin
+      if (thr_new) begin
+        thr_wait_reg <= 1'b1;
+        thr_rd_reg   <= wb_wait_rd;
+        thr_we_reg   <= wb_wait_we;
+      end
       if (wb_any) begin
         hold_pkt_reg  <= 1'b1;
         hold_seq_reg  <= pkt_seq;
@@ -621,7 +663,7 @@ module dkd_trap_ctx #(
       div_committed_reg <= 1'b0;
       div_rd_reg <= is_div_rd;
       div_seq_reg <= is_seq[DivPort*SeqW+:SeqW];
-    end else if (div_write || div_killed) begin
+    end else if (div_write || div_killed || div_cancel) begin
       div_valid_reg <= 1'b0;
       div_committed_reg <= 1'b0;
     end else if (div_valid_reg && div_cm) begin
@@ -657,6 +699,8 @@ module dkd_trap_ctx #(
 
   // lsu, scheduler and interrupt controller
   assign ls_wb_go = wait_reg && !hold_req;
+  assign thr_req = thr_wait_reg && !hold_req;
+  assign irq_ready = want_irq;
   assign cm_valid = ev_commit;
   assign cm_seq = cm_pkt_seq;
   assign irq_ack = ev_irq && !local_irq;

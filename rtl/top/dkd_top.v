@@ -133,11 +133,8 @@ module dkd_top (
   wire [                      `DKD_NCTX-1:0] irq_hold;
   wire [                      `DKD_NCTX-1:0] div_busy;
   wire [                    `DKD_NCTX*3-1:0] sb_free_cnt;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // store buffer state for create and exit, which the scheduler does not have yet
   wire [                      `DKD_NCTX-1:0] sb_empty;
   wire [                      `DKD_NCTX-1:0] dev_wr_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // load/store request and response
   wire                                       ls_valid;
@@ -257,8 +254,24 @@ module dkd_top (
   wire [                      `DKD_NCTX-1:0] cnt_retire_pkt;
   wire [                    `DKD_NCTX*3-1:0] cnt_retire_ops;
 
-  // ready queue is not built yet
-  wire [                                4:0] rq_count = 5'd0;
+  // thread operations
+  wire [                  `DKD_RQ_CNT_W-1:0] rq_count;
+  wire                                       thr_valid;
+  wire [                     `DKD_CTX_W-1:0] thr_ctx;
+  wire [                      `DKD_OP_W-1:0] thr_op;
+  wire [                               31:0] thr_rs1;
+  wire [                               31:0] thr_rs2;
+  wire [                    `DKD_PRIO_W-1:0] thr_prio;
+  wire [                      `DKD_NCTX-1:0] thr_req;
+  wire [                      `DKD_NCTX-1:0] thr_done;
+  wire [           `DKD_NCTX*`DKD_TID_W-1:0] thr_result;
+  wire [                      `DKD_NCTX-1:0] div_cancel;
+  wire [                      `DKD_NCTX-1:0] irq_ready;
+  wire [                    `DKD_NCTX*2-1:0] ctx_priv;
+  wire [                      `DKD_NCTX-1:0] start_thread;
+  wire [                   `DKD_NCTX*32-1:0] start_arg;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] start_prio;
+  wire [                      `DKD_NCTX-1:0] start_mmode;
 
   dkd_fetch u_fetch (
       .clk               (clk),
@@ -410,14 +423,30 @@ module dkd_top (
       .ctx_pc           (ctx_pc),
       .sched_start_valid(sched_start_valid),
       .sched_start_pc   (sched_start_pc),
+      .start_thread     (start_thread),
+      .start_arg        (start_arg),
+      .start_prio       (start_prio),
+      .start_mmode      (start_mmode),
       .primary_ctx      (primary_ctx),
       .primary_valid    (primary_valid),
+      .thr_valid        (thr_valid),
+      .thr_ctx          (thr_ctx),
+      .thr_op           (thr_op),
+      .thr_rs1          (thr_rs1),
+      .thr_rs2          (thr_rs2),
+      .thr_prio         (thr_prio),
+      .thr_req          (thr_req),
+      .irq_ready        (irq_ready),
+      .thr_done         (thr_done),
+      .thr_result       (thr_result),
+      .div_cancel       (div_cancel),
       .prio             (prio),
       .ctx_level        (ctx_level),
       .ctx_irq_en       (ctx_irq_en),
       .csr_primary_we   (csr_primary_we),
       .csr_primary_wdata(csr_primary_wdata),
       .ctx_tid          (ctx_tid),
+      .ctx_priv         (ctx_priv),
       .cnt_retire_pkt   (cnt_retire_pkt),
       .cnt_retire_ops   (cnt_retire_ops)
   );
@@ -501,33 +530,51 @@ module dkd_top (
   );
 
   dkd_sched u_sched (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .boot_addr        (boot_addr),
-      .boot_run         (boot_run),
-      .csr_primary_we   (csr_primary_we),
-      .csr_primary_wdata(csr_primary_wdata),
-      .apb_primary_we   (apb_primary_we),
-      .apb_primary_wdata(apb_primary_wdata),
-      .dbg_halt_req     (dbg_halt_req),
-      .dbg_resume       (dbg_resume),
-      .dbg_pc_we        (dbg_pc_we),
-      .dbg_pc_wdata     (dbg_pc_wdata),
-      .halt_done        (halt_done),
-      .wfi_sleep        (wfi_sleep),
-      .irq_pending_any  (irq_pending_any),
-      .ctx_pc           (ctx_pc),
-      .ctx_state        (ctx_state),
-      .ctx_fetch_en     (ctx_fetch_en),
-      .ctx_issue_en     (ctx_issue_en),
-      .primary_ctx      (primary_ctx),
-      .primary_valid    (primary_valid),
-      .sched_start_valid(sched_start_valid),
-      .sched_start_pc   (sched_start_pc),
-      .ctx_tid          (ctx_tid),
-      .halt_req         (halt_req),
-      .wake             (wake),
-      .loc_sched        (loc_sched)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .boot_addr         (boot_addr),
+      .boot_run          (boot_run),
+      .csr_primary_we    (csr_primary_we),
+      .csr_primary_wdata (csr_primary_wdata),
+      .apb_primary_we    (apb_primary_we),
+      .apb_primary_wdata (apb_primary_wdata),
+      .dbg_halt_req      (dbg_halt_req),
+      .dbg_resume        (dbg_resume),
+      .dbg_pc_we         (dbg_pc_we),
+      .dbg_pc_wdata      (dbg_pc_wdata),
+      .halt_done         (halt_done),
+      .wfi_sleep         (wfi_sleep),
+      .irq_pending_any   (irq_pending_any),
+      .irq_ready         (irq_ready),
+      .ctx_pc            (ctx_pc),
+      .thr_valid         (thr_valid),
+      .thr_ctx           (thr_ctx),
+      .thr_op            (thr_op),
+      .thr_rs1           (thr_rs1),
+      .thr_rs2           (thr_rs2),
+      .thr_prio          (thr_prio),
+      .priv              (ctx_priv),
+      .thr_req           (thr_req),
+      .ctx_drained       (sb_empty & dev_wr_idle),
+      .thr_done          (thr_done),
+      .thr_result        (thr_result),
+      .div_cancel        (div_cancel),
+      .ctx_state         (ctx_state),
+      .ctx_fetch_en      (ctx_fetch_en),
+      .ctx_issue_en      (ctx_issue_en),
+      .primary_ctx       (primary_ctx),
+      .primary_valid     (primary_valid),
+      .sched_start_valid (sched_start_valid),
+      .sched_start_pc    (sched_start_pc),
+      .sched_start_thread(start_thread),
+      .sched_start_arg   (start_arg),
+      .sched_start_prio  (start_prio),
+      .sched_start_mmode (start_mmode),
+      .ctx_tid           (ctx_tid),
+      .rq_count          (rq_count),
+      .halt_req          (halt_req),
+      .wake              (wake),
+      .loc_sched         (loc_sched)
   );
 
   dkd_apb_regs u_apb_regs (
@@ -557,6 +604,7 @@ module dkd_top (
       .apb_primary_wdata(apb_primary_wdata),
       .ctx_state        (ctx_state),
       .rq_count         (rq_count),
+      .ctx_tid          (ctx_tid),
       .ctx_pc           (ctx_pc),
       .loc_sched        (loc_sched),
       .buserr_set       (buserr_set),

@@ -62,12 +62,14 @@ test_main:
 
 # a misaligned entry traps with mtval at the entry and makes no thread
   pkt "addi a4, s1, 4", "addi a5, x0, 77"
+  pkt "addi a0, x0, 66"
 misaligned_create:
-  pkt "addi a5, x0, 78", nop, nop, "tcreate a5, a4, a1, 1"
+  pkt "addi a0, x0, 78", nop, nop, "tcreate a5, a4, a1, 1"
   .set traps_seen, traps_seen + 1
   check_trap_count traps_seen
   check_trap traps_seen, CAUSE_INSN_MISALIGN, misaligned_create, worker + 4
   check_eq a5, 77
+  check_eq a0, 66
   li32 a6, DKD_SYS_BASE
   pkt nop, nop, nop, "lw a7, DKD_SR_CTX_TID(a6)"
   check_eq a7, 0x00000001

@@ -120,10 +120,13 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- Create, join and exit, the ready queue, the join table and the scheduler
-  local interrupt are not built. The thread operations raise an
-  illegal-instruction trap, so review cases R7, R8 and R18 and the corner case
-  of an exit while a joiner sleeps and the ready queue is full are not covered.
+- The reference model does not execute the thread operations yet, so the
+  top-level thread tests (`thread_basic`, `thread_chain`, `thread_sched_irq`)
+  fail against it and are listed as known. Their programs check their own
+  results and pass on the RTL.
+- The corner case of an exit while a joiner sleeps and the ready queue is full,
+  and a join on a halted thread, are covered only by the scheduler's unit
+  testbench.
 - The I-cache, the D-cache and its MSHRs are not built. The cacheable region
   faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
   unused.
