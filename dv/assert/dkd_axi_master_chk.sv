@@ -7,15 +7,19 @@ module dkd_axi_master_chk (
     input logic         dwr_valid,
     input logic [  2:0] m_axi_arid,
     input logic [ 31:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
     input logic [  2:0] m_axi_arsize,
     input logic         m_axi_arvalid,
     input logic         m_axi_arready,
+    input logic [  2:0] m_axi_awid,
     input logic [ 31:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
     input logic [  2:0] m_axi_awsize,
     input logic         m_axi_awvalid,
     input logic         m_axi_awready,
     input logic [127:0] m_axi_wdata,
     input logic [ 15:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
     input logic         m_axi_wvalid,
     input logic         m_axi_wready,
     input logic [  2:0] m_axi_bid,
@@ -30,7 +34,14 @@ module dkd_axi_master_chk (
     input logic         b_out_valid,
     input logic         r_pdev,
     input logic         r_sdev,
-    input logic         b_dev
+    input logic         b_dev,
+    input logic         b_wb,
+    input logic         line_beat_valid,
+    input logic [  2:0] line_beat_id,
+    input logic         line_beat_last,
+    input logic         dc_wb_valid,
+    input logic         dc_wb_ready,
+    input logic         dc_wb_resp_valid
 );
 
   localparam logic [2:0] IdPdev = 3'd6;
@@ -67,9 +78,60 @@ module dkd_axi_master_chk (
   ) && $stable(
       m_axi_wstrb
   ));
-  a_ar_id :
+  // line reads are four beats of 16 bytes from a line base, device reads one beat
+  a_ar_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid |-> (m_axi_arid == IdPdev) || (m_axi_arid == IdSdev));
+      m_axi_arvalid && (m_axi_arid != IdPdev) && (m_axi_arid != IdSdev) |->
+      m_axi_arlen == 8'd3 && m_axi_arsize == 3'd4 && m_axi_araddr[5:0] == 6'd0);
+  a_ar_dev :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && ((m_axi_arid == IdPdev) || (m_axi_arid == IdSdev)) |-> m_axi_arlen == 8'd0);
+  a_aw_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> (m_axi_awid == IdWdev && m_axi_awlen == 8'd0)
+                        || (m_axi_awid[2] && m_axi_awlen == 8'd3 && m_axi_awsize == 3'd4
+                            && m_axi_awaddr[5:0] == 6'd0));
+
+  // a line read id is reused only after its last beat, and beats arrive only on busy ids
+  logic [5:0] line_busy;
+  logic [3:0] wb_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_busy <= '0;
+      wb_busy   <= '0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid < 3'd6) begin
+        a_line_id_free :
+        assert (!line_busy[m_axi_arid])
+        else $error("line read on busy id %0d", m_axi_arid);
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid < 3'd6) begin
+        a_line_beat_busy :
+        assert (line_busy[m_axi_rid])
+        else $error("line beat on idle id %0d", m_axi_rid);
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid[2]) begin
+        a_wb_id_free :
+        assert (!wb_busy[m_axi_awid[1:0]])
+        else $error("write-back on busy id %0d", m_axi_awid);
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid[2]) begin
+        a_wb_resp_busy :
+        assert (wb_busy[m_axi_bid[1:0]])
+        else $error("write-back response on idle id %0d", m_axi_bid);
+      end
+      for (int i = 0; i < 6; i++) begin
+        if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == i) line_busy[i] <= 1'b1;
+        else if (m_axi_rvalid && m_axi_rready && m_axi_rlast && int'(m_axi_rid) == i)
+          line_busy[i] <= 1'b0;
+      end
+      for (int i = 0; i < 4; i++) begin
+        if (m_axi_awvalid && m_axi_awready && m_axi_awid == 3'(4 + i)) wb_busy[i] <= 1'b1;
+        else if (m_axi_bvalid && m_axi_bready && m_axi_bid == 3'(4 + i)) wb_busy[i] <= 1'b0;
+      end
+    end
+  end
 
   // every device response finds its requester waiting
   a_r_pdev_tag :
@@ -87,6 +149,16 @@ module dkd_axi_master_chk (
   assert property (@(posedge clk) disable iff (!rst_n) drr_valid |-> $past(r_pdev || r_sdev));
   a_dwr_source :
   assert property (@(posedge clk) disable iff (!rst_n) dwr_valid |-> $past(b_dev));
+  a_line_source :
+  assert property (@(posedge clk) disable iff (!rst_n) line_beat_valid |-> $past(
+      m_axi_rvalid
+  ) && $past(
+      m_axi_rid
+  ) == line_beat_id && $past(
+      m_axi_rlast
+  ) == line_beat_last);
+  a_wb_resp_source :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_wb_resp_valid |-> $past(b_wb));
 
 endmodule
 
@@ -99,15 +171,19 @@ bind dkd_axi_master dkd_axi_master_chk u_axi_master_chk (
     .dwr_valid         (dwr_valid),
     .m_axi_arid        (m_axi_arid),
     .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arlen       (m_axi_arlen),
     .m_axi_arsize      (m_axi_arsize),
     .m_axi_arvalid     (m_axi_arvalid),
     .m_axi_arready     (m_axi_arready),
+    .m_axi_awid        (m_axi_awid),
     .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
     .m_axi_awsize      (m_axi_awsize),
     .m_axi_awvalid     (m_axi_awvalid),
     .m_axi_awready     (m_axi_awready),
     .m_axi_wdata       (m_axi_wdata),
     .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
     .m_axi_wvalid      (m_axi_wvalid),
     .m_axi_wready      (m_axi_wready),
     .m_axi_bid         (m_axi_bid),
@@ -122,5 +198,12 @@ bind dkd_axi_master dkd_axi_master_chk u_axi_master_chk (
     .b_out_valid       (b_out_valid),
     .r_pdev            (r_pdev),
     .r_sdev            (r_sdev),
-    .b_dev             (b_dev)
+    .b_dev             (b_dev),
+    .b_wb              (b_wb),
+    .line_beat_valid   (line_beat_valid),
+    .line_beat_id      (line_beat_id),
+    .line_beat_last    (line_beat_last),
+    .dc_wb_valid       (dc_wb_valid),
+    .dc_wb_ready       (dc_wb_ready),
+    .dc_wb_resp_valid  (dc_wb_resp_valid)
 );

@@ -90,6 +90,7 @@ module dkd_axi_mem #(
   int latency_min = 1;
   int latency_max = 1;
   int b_delay = 0;
+  bit interleave = 1;
   bit b_hold = 0;
   bit [31:0] b_hold_addr = 0;
   int b_hold_cycles = 0;
@@ -492,9 +493,9 @@ module dkd_axi_mem #(
         end else bvalid <= 1'b0;
       end
 
-      // read data for the next cycle, one burst at a time
+      // read data for the next cycle, beats of different ids interleaved
       if (!(rvalid && !rready)) begin
-        if (read_owner < 0) read_owner = pick_id_r();
+        if (read_owner < 0 || interleave) read_owner = pick_id_r();
         if (read_owner >= 0 && r_queue[read_owner].size() != 0 && r_queue[read_owner][0].ready_at <= now &&
             chance(valid_pct)) begin
           rvalid <= 1'b1;

@@ -7,6 +7,11 @@ package dkd_bfm_pkg;
   localparam bit [1:0] BURST_INCR = 2'b01;
   localparam bit [1:0] BURST_WRAP = 2'b10;
 
+  // memory map and read ids of the master port
+  localparam bit [31:0] CACHE_BASE = 32'h8000_0000;
+  localparam int RID_PDEV = 6;
+  localparam int RID_SDEV = 7;
+
   // testbench devices at the top of the device region
   localparam bit [31:0] DEV_TEST_END = 32'h7FFF_FFF0;
   localparam bit [31:0] DEV_IRQ_LO = 32'h7FFF_FFF8;

@@ -5,6 +5,7 @@ import sys
 
 ITCM = (0x00000000, 0x10000)
 DTCM = (0x00020000, 0x20000)
+CACHED = (0x80000000, 0x80000000)
 NOP = 0x00000013
 ILLEGAL_MARK = "illegal_"
 
@@ -117,20 +118,22 @@ def main():
         if not section["flags"] & SHF_ALLOC or section["size"] == 0:
             continue
         address, size = section["addr"], section["size"]
-        in_tcm = inside(address, size, ITCM) or inside(address, size, DTCM)
+        in_memory = any(inside(address, size, region) for region in (ITCM, DTCM, CACHED))
         if section["type"] == SHT_NOBITS:
-            if in_tcm and section["name"] != ".stack":
+            if in_memory and section["name"] != ".stack":
                 blob = bytes(size)
             else:
                 continue
-        elif not in_tcm:
-            errors.append(f"section {section['name']} at 0x{address:08x} is outside both TCMs")
+        elif not in_memory:
+            errors.append(f"section {section['name']} at 0x{address:08x} is outside the TCMs "
+                          "and the cacheable region")
             continue
         else:
             blob = data[section["offset"]:section["offset"] + size]
         if section["flags"] & SHF_EXECINSTR:
-            if not inside(address, size, ITCM):
-                errors.append(f"code section {section['name']} is outside the I-TCM")
+            if not (inside(address, size, ITCM) or inside(address, size, CACHED)):
+                errors.append(f"code section {section['name']} is outside the I-TCM and the "
+                              "cacheable region")
             if address % 16 or size % 16:
                 errors.append(f"code section {section['name']} is not whole packets")
                 continue

@@ -339,6 +339,7 @@ module tb_top;
     if (iss != null) begin
       while (u_mem.read_log.size() != 0) begin
         entry = u_mem.read_log.pop_front();
+        if (entry.id != 8'(RID_PDEV) && entry.id != 8'(RID_SDEV)) continue;
         read.addr = entry.addr;
         read.size = entry.size;
         read.id = entry.id[2:0];
@@ -545,9 +546,15 @@ module tb_top;
     load_words(words);
   endtask
 
+  // tcm words go in over dma, cacheable words straight into the memory model
   task automatic load_words(bit [31:0] words[bit [31:0]]);
-    foreach (words[addr]) iss.write_word(addr, words[addr]);
-    dma_write_words(words);
+    bit [31:0] tcm_words[bit [31:0]];
+    foreach (words[addr]) begin
+      iss.write_word(addr, words[addr]);
+      if (addr >= CACHE_BASE) for (int b = 0; b < 4; b++) u_mem.mem[addr+b] = words[addr][8*b+:8];
+      else tcm_words[addr] = words[addr];
+    end
+    if (tcm_words.size() != 0) dma_write_words(tcm_words);
   endtask
 
   // reset with boot_run low, so that context 0 waits halted for the image

@@ -5,6 +5,7 @@ MEMORY
 {
   itcm (rx) : ORIGIN = 0x00000000, LENGTH = 64K
   dtcm (rw) : ORIGIN = 0x00020000, LENGTH = 128K
+  cached (rwx) : ORIGIN = 0x80000000, LENGTH = 1M
   testend (rw) : ORIGIN = 0x7FFFF000, LENGTH = 4K
 }
 
@@ -17,6 +18,12 @@ SECTIONS
     KEEP(*(.text.boot))
     *(.text .text.*)
   } > itcm =0x13000000
+
+  /* code and data that programs place in the cacheable region */
+  .cached : ALIGN(64)
+  {
+    *(.cached .cached.*)
+  } > cached =0x13000000
 
   .data : ALIGN(16)
   {
