@@ -52,25 +52,42 @@ AXI4 master
 
 Device accesses are single-beat INCR bursts (``awlen`` and ``arlen`` 0) of 1,
 2 or 4 bytes, with the size in ``awsize`` or ``arsize`` and the data on the
-byte lanes of the address. ``awcache``, ``arcache``, the prot and lock
-signals are 0.
+byte lanes of the address. Cache line reads and D-cache write-backs are INCR
+bursts of four 16-byte beats (``arlen`` or ``awlen`` 3, size 4) from the
+64-byte aligned line address, and a write-back has every strobe set.
+``awcache``, ``arcache``, the prot and lock signals are 0.
 
-==== ============================================================
+==== ====================================================================
 ID   Use
-==== ============================================================
-0-3  reads: D-cache refills (not in this release)
-4-5  reads: I-cache fills (not in this release)
-6    reads: device reads of the primary context
-7    reads: device reads of the secondary contexts, in order
+==== ====================================================================
+0-3  reads: D-cache line refills, ID n for MSHR n
+4-5  reads: I-cache line fills, ID 4 + n for fill slot n
+6    reads: device reads of the primary context, in order
+7    reads: device reads of the secondary contexts and of debug, in order
 0    writes: device writes of every context, in order
-==== ============================================================
+4-7  writes: D-cache write-backs, ID 4 + n for write-back tag n
+==== ====================================================================
+
+Read IDs 0 to 5 carry at most one line each, and IDs 6 and 7 up to four device
+reads each, so all eight read IDs can be outstanding at once. The master takes
+every R and B beat in the cycle it is offered (``rready`` and ``bready`` are 1
+outside reset). Responses of different IDs may return in any order, and the
+beats of line reads with different IDs may interleave. Up to four device
+writes are outstanding, and a write-back may be outstanding together with them
+and with other write-backs. Write data follows the order of the write
+addresses, and write responses are matched by ID.
 
 The primary's device read has the first claim on the read address channel.
-Up to four device reads and four device writes are outstanding. A read
-response of SLVERR or DECERR gives the load a precise load-access-fault trap
-(cause 5). A write response of SLVERR or DECERR sets the context's bit in
-``BUSERR``, records the address in ``BUSERR_ADDR`` and raises the bus-error
-local interrupt of that context while the bit is set.
+The D-cache, the I-cache and the secondary device reads take turns for the
+rest, in that order, starting after the last one served. A request presented
+on ``arvalid`` stays unchanged until it is accepted, so a primary read can
+wait behind one read already presented. Device writes go before write-backs,
+except that a write-back waiting while a device write is accepted goes next.
+A read response of SLVERR or DECERR gives a device load a precise
+load-access-fault trap (cause 5) and an I-cache fill a fetch bus error. A
+write response of SLVERR or DECERR to a device write sets the context's bit
+in ``BUSERR``, records the address in ``BUSERR_ADDR`` and raises the
+bus-error local interrupt of that context while the bit is set.
 
 A device load is sent only when it is the oldest operation of its context,
 the context's store buffer holds no device or system-register store and every

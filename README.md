@@ -170,7 +170,7 @@ found by a test, a proof or by reading.
   testbench stopped reaching once the first fetch after a redirect kept its
   bank), 1.09 (return-stack pop in fetch, which changes prediction timing
   only), 1.10 (trap unit hold sequence) and 1.20 (primary flag of a device
-  read) survive their tests, and no new test kills them yet. Mutants 1.24 and 2.01 are waived as
+  read) survive their tests, and no new test kills them yet. Mutant 2.01 is waived as
   equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
