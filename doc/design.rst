@@ -45,8 +45,8 @@ Units
      - ``dkd_csr``, ``dkd_sched``, ``dkd_intc``, ``dkd_debug``
      - CSRs, context states, interrupts, halt and resume
    * - Load/store
-     - ``dkd_lsu``, ``dkd_dtcm``, ``dkd_stbuf``
-     - D-TCM banks, store buffers, device path, LR/SC
+     - ``dkd_lsu``, ``dkd_dtcm``, ``dkd_stbuf``, ``dkd_dcache``, ``dkd_mshr``
+     - D-TCM banks, D-cache, store buffers, device path, LR/SC
    * - Bus interface
      - ``dkd_axi_master``, ``dkd_axi_slave``, ``dkd_apb_regs``, ``dkd_counters``
      - AXI4 master, AXI4 TCM slave, system registers, counters
@@ -270,6 +270,124 @@ the context. SC.W runs from WB when its packet is the oldest of the context,
 waits for an empty store buffer, and then checks and writes in one bank
 access.
 
+D-cache
+-------
+
+The D-cache holds the cacheable region (``0x8000_0000``, 2 GB). It is 32 KB,
+four-way set associative, write-back and write-allocate, with 64-byte lines
+and 128 sets (set = address bits 12:6, tag = bits 30:13). Data is in four
+2048x39 RAMs, one 32-bit word lane each. Word ``w`` of way ``k`` is placed in
+RAM ``(k + w) mod 4`` at row ``set * 16 + w``, so a lookup reads word ``w`` of
+all four ways in one cycle and a refill beat writes its four words in one
+cycle. The tags are in two 128x64 RAMs, ways 0 and 1 in the first and ways 2
+and 3 in the second, 32 bits per way. Valid and dirty bits are flops, so the
+cache is empty after reset.
+
+The cache has one RAM port stage C1 and one compare stage C2. In each cycle
+C1 serves one request, in this order:
+
+#. a refill beat, which writes four words and, on the last beat, the tag row
+   and the valid bit,
+#. the pending write of a store or SC.W,
+#. the cacheable load or LR.W in EX1,
+#. one queued request, round-robin: the waiting operations of the contexts,
+   the store-buffer drains, the victim reads of the MSHRs, the whole-cache
+   walk and the write-back reads of cleans.
+
+A load granted in EX1 compares in EX2, and a hit gives its data there, so a
+cacheable hit has the two-cycle load-to-use of the D-TCM. A load that misses,
+or that loses C1 to a higher-priority request, waits at WB while the younger
+packets of its context are flushed, and retries through the queue once no
+buffered store of its own context overlaps it. A store-buffer drain reads in
+C1, compares in C2 and writes its merged word in a later cycle in which no
+refill beat takes the port. Only one store or SC.W is in flight from its C1
+read to its write, and no victim read or CMO step starts while one is in
+flight. The entry leaves the store buffer when the cache is written. Drains
+and loads of the D-cache never use a D-TCM bank, so the primary's timing from
+the TCMs does not depend on D-cache traffic.
+
+A miss in C2 joins the MSHR that already holds its line. Otherwise it takes a
+free MSHR when no MSHR holds another line of the same set, and else retries
+when an MSHR finishes. A miss that matches an MSHR finishing in the same cycle
+retries instead of joining it. The MSHR chooses its victim in C2: the lowest
+invalid way, else the way named by a two-bit counter that advances at every
+allocation. The victim's valid and dirty bits are sampled and its valid bit
+cleared at the victim's first read. A dirty victim is read in four cycles
+into a free entry of the four-entry eviction buffer and written back as one
+burst. The MSHR then sends its read, one INCR burst of four 128-bit beats on
+read ID 0 to 3 (the MSHR number), once the eviction buffer holds no entry for
+its line and no write-back of the line is unanswered. Beats are written as
+they arrive, and the last beat makes the line valid and clean and wakes every
+operation that waits on the MSHR to retry.
+
+A write-back of a line waits while another write-back of the same set and way
+is unanswered, because two write-backs on different AXI IDs can reach memory
+in either order. Write-backs use write ID 4 plus the eviction-buffer entry.
+
+A refill whose beats carry an error leaves the line invalid. A load that
+waits on it takes a load access fault (cause 5) with ``mtval`` the load
+address. A drain that waits on it is dropped, and the drop is reported like a
+write-back error. A write-back answered with an error sets the ``BUSERR`` bit
+of the context whose miss or CMO started the write-back, records the line
+address in ``BUSERR_ADDR`` and raises that context's bus-error local
+interrupt.
+
+The CMOs run from WB once the context's store buffer is empty. DCLEAN,
+DFLUSH and DINVAL look up their line and wait while it has an MSHR or an
+unanswered write-back. DCLEAN writes a dirty line back and keeps it valid and
+clean, DFLUSH writes it back and invalidates it, and DINVAL invalidates it and
+drops its data. The operation completes once the write-back is in the
+eviction buffer. DCLEANALL and DFLUSHALL walk the sets in order, and within a
+set clean or flush each valid way in way order. DINVALALL clears every valid
+and dirty bit in one cycle. FENCE waits, besides its other conditions, until
+every write-back that a CMO of its context started has its response.
+
+LR.W on a cacheable line reads through the cache like a load. A store or SC.W
+of another context that writes the cache clears the reservation when its
+granule matches. SC.W runs from WB like the D-TCM one, looks its line up, and
+on a hit writes if the reservation holds. A miss allocates and retries.
+
+The D-cache is not reached by DMA, and debug memory accesses bypass it.
+
+================ ====== ======= ===============================================================
+Port             Dir    Width   Description
+================ ====== ======= ===============================================================
+``lk_valid``     in     1       cacheable load or LR.W in EX1
+``lk_ctx``       in     2       its context
+``lk_addr``      in     32      its address
+``lk_gnt``       out    1       the lookup has C1 in this cycle
+``lk_hit``       out    1       in the next cycle (EX2), the granted lookup hit
+``lk_rdata``     out    32      in the next cycle, the addressed word
+``rq_valid``     in     4       per context, the waiting operation asks the cache
+``rq_kind``      in     4 x 3   load or LR.W, SC.W, DCLEAN, DINVAL, DFLUSH, DCLEANALL,
+                                DINVALALL, DFLUSHALL
+``rq_addr``      in     4 x 32  its address
+``rq_wdata``     in     4 x 32  SC.W data
+``rq_resv``      in     4       the context's reservation covers ``rq_addr``
+``rq_done``      out    4       the operation is done, for one cycle
+``rq_rdata``     out    4 x 32  the addressed word, or the SC.W result
+``rq_fault``     out    4       the load's refill ended with an error
+``sd_valid``     in     4       per context, the store-buffer head is cacheable
+``sd_addr``      in     4 x 32  its address
+``sd_data``      in     4 x 32  its data on the byte lanes of the address
+``sd_strb``      in     4 x 4   its byte strobes
+``sd_done``      out    4       the head was written into the cache
+``sd_drop``      out    4       the head was dropped after a refill error
+``cw_valid``     out    1       a store or SC.W wrote the cache
+``cw_ctx``       out    2       its context
+``cw_addr``      out    32      its address
+``wb_busy``      out    4       a write-back started by a CMO of the context is unanswered
+``err_valid``    out    1       a write-back error or a dropped drain
+``err_ctx``      out    2       the context whose miss, drain or CMO started it
+``err_addr``     out    32      the line or store address
+``dc_rd_*``      out            refill reads to the AXI master
+``line_beat_*``  in             refill beats from the AXI master
+``dc_wb_*``      both           write-backs and their responses
+================ ====== ======= ===============================================================
+
+The cache rules were model-checked before the RTL was written, as the D-cache
+protocol models description says.
+
 Fetch
 -----
 
@@ -413,4 +531,6 @@ Array    Organisation                                      Macros
 I-TCM    two banks of four operation lanes, each word an   8 of 2048x39
          operation, its valid bit and six spare bits
 D-TCM    four banks of 8192 words                          16 of 2048x39
+D-cache  data, one word lane per RAM                       4 of 2048x39
+D-cache  tags, two ways per row                            2 of 128x64
 ======== ================================================= ================

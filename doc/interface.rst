@@ -40,7 +40,7 @@ I-TCM             ``0x0000_0000``   64 KB   fetch and the AXI slave. A core load
 D-TCM             ``0x0002_0000``   128 KB  core loads and stores and the AXI slave
 System registers  ``0x0004_0000``   64 KB   core loads and stores (device accesses) and APB
 Device            ``0x4000_0000``   1 GB    core loads and stores, uncached, through the AXI master
-Cacheable         ``0x8000_0000``   2 GB    not in this release: fetch, load and store fault
+Cacheable         ``0x8000_0000``   2 GB    core loads and stores through the D-cache, fetch faults
 ================= ================= ======= ===========================================================
 
 Every other address raises an access fault. The AXI slave uses the same
@@ -58,11 +58,12 @@ signals are 0.
 ==== ============================================================
 ID   Use
 ==== ============================================================
-0-3  reads: D-cache refills (not in this release)
+0-3  reads: D-cache refills, one per MSHR
 4-5  reads: I-cache fills (not in this release)
 6    reads: device reads of the primary context
 7    reads: device reads of the secondary contexts, in order
 0    writes: device writes of every context, in order
+4-7  writes: D-cache write-backs, one per eviction-buffer entry
 ==== ============================================================
 
 The primary's device read has the first claim on the read address channel.
@@ -79,6 +80,22 @@ a device read, the read completes and its packet commits, even if an
 interrupt or halt arrives. Device stores of one context reach the bus in
 program order. Device accesses of different contexts are not ordered with
 each other, except through FENCE.
+
+A D-cache refill is one INCR burst of four 128-bit beats (``arlen`` 3,
+``arsize`` 4) at the 64-byte aligned line address, and a write-back is one
+such burst with every strobe set. Refill beats are never held off with
+``rready``. The read of a line is not sent while a write-back of that line is
+unanswered.
+
+Loads, stores, SC.W and CMOs of different contexts that meet on one cacheable
+line are served in the order in which they reach the D-cache port, one per
+cycle, and a store is visible to other contexts from the cycle its word is
+written into the cache. Which of two contexts reaches the port first is not
+specified. A store or SC.W of one context that writes a granule clears the
+other contexts' reservations on that granule. The AXI slave does not reach the
+cacheable region, and debug memory accesses to it go to AXI without looking
+into the D-cache, so the host cleans the D-cache before it reads, and
+invalidates it after it writes, memory that a context caches.
 
 AXI4 slave
 ----------

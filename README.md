@@ -78,7 +78,7 @@ image: Verilator 5.052, slang, Yosys, `gcc-riscv64-unknown-elf` and QEMU.
 | Target | Work |
 | --- | --- |
 | `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter |
-| `make model` | Murphi model of the D-TCM load/store pipeline (apt package rumur) |
+| `make model` | Murphi models of the D-TCM load/store pipeline and of the D-cache messages and port (apt package rumur) |
 | `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
 | `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
 | `make pnr` | layout of each unit with the stock OpenROAD flow |
@@ -108,6 +108,7 @@ measured it. The targets are the customer's requirements.
 | Aging bound, slots 2 and 3, handler priority free | at most 32 | 18, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
+| D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
 
 The latency tests take issue as retire minus four cycles, because nothing
@@ -162,6 +163,9 @@ found by a test, a proof or by reading.
 - The Murphi model bounds the operations of each source to finish within five
   minutes, models one bank, and leaves out device accesses, FENCE, faults and
   interrupt flushes.
+- The D-cache models have one way per set and one data value per line, and
+  leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
+  entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
 - CI runs `make lint test elab` and the mutants of the units listed in
   `dv/mutants_enabled.txt`. Coverage and the proofs join CI once every unit of
   the architecture runs at the top level. Until then `make formal` and
