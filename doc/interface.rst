@@ -59,14 +59,6 @@ bursts of four 16-byte beats (``arlen`` or ``awlen`` 3, size 4) from the
 
 ==== ====================================================================
 ID   Use
-0-3  reads: D-cache refills, one per MSHR
-4-5  reads: I-cache fills (not in this release)
-6    reads: device reads of the primary context
-7    reads: device reads of the secondary contexts, in order
-0    writes: device writes of every context, in order
-4-7  writes: D-cache write-backs, one per eviction-buffer entry
-==== ============================================================
-=======
 ==== ====================================================================
 0-3  reads: D-cache line refills, ID n for MSHR n
 4-5  reads: I-cache line fills, ID 4 + n for fill slot n
