@@ -40,7 +40,7 @@ I-TCM             ``0x0000_0000``   64 KB   fetch and the AXI slave. A core load
 D-TCM             ``0x0002_0000``   128 KB  core loads and stores and the AXI slave
 System registers  ``0x0004_0000``   64 KB   core loads and stores (device accesses) and APB
 Device            ``0x4000_0000``   1 GB    core loads and stores, uncached, through the AXI master
-Cacheable         ``0x8000_0000``   2 GB    not in this release: fetch, load and store fault
+Cacheable         ``0x8000_0000``   2 GB    core loads and stores through the D-cache, fetch faults
 ================= ================= ======= ===========================================================
 
 Every other address raises an access fault. The AXI slave uses the same
@@ -96,6 +96,19 @@ a device read, the read completes and its packet commits, even if an
 interrupt or halt arrives. Device stores of one context reach the bus in
 program order. Device accesses of different contexts are not ordered with
 each other, except through FENCE.
+
+The D-cache does not send the read of a line while a write-back of that line
+is unanswered.
+
+Loads, stores, SC.W and CMOs of different contexts that meet on one cacheable
+line are served in the order in which they reach the D-cache port, one per
+cycle, and a store is visible to other contexts from the cycle its word is
+written into the cache. Which of two contexts reaches the port first is not
+specified. A store or SC.W of one context that writes a granule clears the
+other contexts' reservations on that granule. The AXI slave does not reach the
+cacheable region, and debug memory accesses to it go to AXI without looking
+into the D-cache, so the host cleans the D-cache before it reads, and
+invalidates it after it writes, memory that a context caches.
 
 AXI4 slave
 ----------
