@@ -4,4 +4,5 @@ rtl/exec/dkd_div.v
 rtl/exec/dkd_bru.v
 rtl/ctrl/dkd_mpu.v
 rtl/ctrl/dkd_csr.v
+rtl/ctrl/dkd_sched_rq.v
 rtl/ctrl/dkd_sched.v

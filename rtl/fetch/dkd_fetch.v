@@ -49,8 +49,8 @@ module dkd_fetch (
     output wire [            31:0] itcm_dma_rdata,
 
     // mpu execute check of each context's packet in f2
-    output wire [`DKD_NCTX*(`DKD_XLEN-`DKD_MPU_GRAN)-1:0] mpu_fetch_addr,
-    input  wire [                          `DKD_NCTX-1:0] mpu_fetch_fault
+    output wire [`DKD_NCTX*`DKD_MPU_GRAN_W-1:0] mpu_fetch_addr,
+    input  wire [                `DKD_NCTX-1:0] mpu_fetch_fault
 );
 
   localparam integer C = `DKD_NCTX;

@@ -294,6 +294,7 @@
 `define DKD_MPU_NREG 16
 `define DKD_MPU_IDX_W 4
 `define DKD_MPU_GRAN 5
+`define DKD_MPU_GRAN_W 27
 `define DKD_MPU_ADDR 31:5
 `define DKD_MPU_LIMIT 31:5
 `define DKD_MPU_R 0

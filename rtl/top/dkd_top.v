@@ -88,234 +88,244 @@ module dkd_top (
 );
 
   // frontend to merge
-  wire [                          `DKD_NCTX-1:0] fe_head_valid;
-  wire [                       `DKD_NCTX*32-1:0] fe_head_pc;
-  wire [    `DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop;
-  wire [                          `DKD_NCTX-1:0] fe_head_pred_taken;
-  wire [                       `DKD_NCTX*32-1:0] fe_head_pred_pc;
-  wire [              `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info;
-  wire [                          `DKD_NCTX-1:0] mg_head_pop;
-  wire [                          `DKD_NCTX-1:0] fe_redirect_valid;
-  wire [                       `DKD_NCTX*32-1:0] fe_redirect_pc;
+  wire [                      `DKD_NCTX-1:0] fe_head_valid;
+  wire [                   `DKD_NCTX*32-1:0] fe_head_pc;
+  wire [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop;
+  wire [                      `DKD_NCTX-1:0] fe_head_pred_taken;
+  wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc;
+  wire [          `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info;
+  wire [                      `DKD_NCTX-1:0] mg_head_pop;
+  wire [                      `DKD_NCTX-1:0] fe_redirect_valid;
+  wire [                   `DKD_NCTX*32-1:0] fe_redirect_pc;
 
   // branch prediction update
-  wire                                           bp_upd_valid;
-  wire [                         `DKD_CTX_W-1:0] bp_upd_ctx;
-  wire [                                   31:0] bp_upd_pc;
-  wire                                           bp_upd_taken;
-  wire [                                   31:0] bp_upd_target;
-  wire                                           bp_upd_is_call;
-  wire                                           bp_upd_is_ret;
-  wire                                           bp_upd_is_cond;
-  wire                                           bp_upd_mispredict;
-  wire [                        `DKD_PRED_W-1:0] bp_upd_info;
+  wire                                       bp_upd_valid;
+  wire [                     `DKD_CTX_W-1:0] bp_upd_ctx;
+  wire [                               31:0] bp_upd_pc;
+  wire                                       bp_upd_taken;
+  wire [                               31:0] bp_upd_target;
+  wire                                       bp_upd_is_call;
+  wire                                       bp_upd_is_ret;
+  wire                                       bp_upd_is_cond;
+  wire                                       bp_upd_mispredict;
+  wire [                    `DKD_PRED_W-1:0] bp_upd_info;
 
   // issue bundle
-  wire [                         `DKD_NSLOT-1:0] is_valid;
-  wire [              `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx;
-  wire [                       `DKD_NSLOT*2-1:0] is_pos;
-  wire [              `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop;
-  wire [                      `DKD_NSLOT*32-1:0] is_pc;
-  wire [              `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq;
-  wire [                         `DKD_NSLOT-1:0] is_first;
-  wire [                         `DKD_NSLOT-1:0] is_last;
-  wire [                       `DKD_NSLOT*3-1:0] is_npos;
-  wire [                         `DKD_NSLOT-1:0] is_pred_taken;
-  wire [                      `DKD_NSLOT*32-1:0] is_pred_pc;
-  wire [             `DKD_NSLOT*`DKD_PRED_W-1:0] is_pred_info;
+  wire [                     `DKD_NSLOT-1:0] is_valid;
+  wire [          `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx;
+  wire [                   `DKD_NSLOT*2-1:0] is_pos;
+  wire [          `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop;
+  wire [                  `DKD_NSLOT*32-1:0] is_pc;
+  wire [          `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq;
+  wire [                     `DKD_NSLOT-1:0] is_first;
+  wire [                     `DKD_NSLOT-1:0] is_last;
+  wire [                   `DKD_NSLOT*3-1:0] is_npos;
+  wire [                     `DKD_NSLOT-1:0] is_pred_taken;
+  wire [                  `DKD_NSLOT*32-1:0] is_pred_pc;
+  wire [         `DKD_NSLOT*`DKD_PRED_W-1:0] is_pred_info;
 
   // flush and hazards
-  wire [                          `DKD_NCTX-1:0] fl_kill_all;
-  wire [                          `DKD_NCTX-1:0] fl_kill_young;
-  wire [               `DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq;
-  wire [                       `DKD_NCTX*32-1:0] wb_busy;
-  wire [                          `DKD_NCTX-1:0] ctx_serial_busy;
-  wire [                          `DKD_NCTX-1:0] irq_hold;
-  wire [                          `DKD_NCTX-1:0] div_busy;
-  wire [                        `DKD_NCTX*3-1:0] sb_free_cnt;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // store buffer state for create and exit, which the scheduler does not have yet
-  wire [                          `DKD_NCTX-1:0] sb_empty;
-  wire [                          `DKD_NCTX-1:0] dev_wr_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                      `DKD_NCTX-1:0] fl_kill_all;
+  wire [                      `DKD_NCTX-1:0] fl_kill_young;
+  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq;
+  wire [                   `DKD_NCTX*32-1:0] wb_busy;
+  wire [                      `DKD_NCTX-1:0] ctx_serial_busy;
+  wire [                      `DKD_NCTX-1:0] irq_hold;
+  wire [                      `DKD_NCTX-1:0] div_busy;
+  wire [                    `DKD_NCTX*3-1:0] sb_free_cnt;
+  wire [                      `DKD_NCTX-1:0] sb_empty;
+  wire [                      `DKD_NCTX-1:0] dev_wr_idle;
 
   // load/store request and response
-  wire                                           ls_valid;
-  wire [                         `DKD_CTX_W-1:0] ls_ctx;
-  wire [                         `DKD_SEQ_W-1:0] ls_seq;
-  wire [                          `DKD_OP_W-1:0] ls_op;
-  wire                                           ls_cmo;
-  wire [                                   31:0] ls_base;
-  wire [                                   31:0] ls_imm;
-  wire [                                   31:0] ls_wdata;
-  wire                                           ls_primary;
-  wire                                           ls_ex2_valid;
-  wire                                           ls_ex2_done;
-  wire [                                   31:0] ls_ex2_rdata;
-  wire                                           ls_ex2_wait;
-  wire                                           ls_ex2_fault;
-  wire [                       `DKD_CAUSE_W-1:0] ls_ex2_cause;
-  wire [                                   31:0] ls_ex2_tval;
-  wire [                          `DKD_NCTX-1:0] ls_wb_done;
-  wire [                       `DKD_NCTX*32-1:0] ls_wb_rdata;
-  wire [                          `DKD_NCTX-1:0] ls_wb_fault;
-  wire [             `DKD_NCTX*`DKD_CAUSE_W-1:0] ls_wb_cause;
-  wire [                       `DKD_NCTX*32-1:0] ls_wb_tval;
-  wire [                          `DKD_NCTX-1:0] ls_wb_irrevocable;
-  wire [                          `DKD_NCTX-1:0] ls_wb_go;
-  wire [                          `DKD_NCTX-1:0] cm_valid;
-  wire [               `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq;
+  wire                                       ls_valid;
+  wire [                     `DKD_CTX_W-1:0] ls_ctx;
+  wire [                     `DKD_SEQ_W-1:0] ls_seq;
+  wire [                      `DKD_OP_W-1:0] ls_op;
+  wire                                       ls_cmo;
+  wire [                               31:0] ls_base;
+  wire [                               31:0] ls_imm;
+  wire [                               31:0] ls_wdata;
+  wire                                       ls_primary;
+  wire                                       ls_ex2_valid;
+  wire                                       ls_ex2_done;
+  wire [                               31:0] ls_ex2_rdata;
+  wire                                       ls_ex2_wait;
+  wire                                       ls_ex2_fault;
+  wire [                   `DKD_CAUSE_W-1:0] ls_ex2_cause;
+  wire [                               31:0] ls_ex2_tval;
+  wire [                      `DKD_NCTX-1:0] ls_wb_done;
+  wire [                   `DKD_NCTX*32-1:0] ls_wb_rdata;
+  wire [                      `DKD_NCTX-1:0] ls_wb_fault;
+  wire [         `DKD_NCTX*`DKD_CAUSE_W-1:0] ls_wb_cause;
+  wire [                   `DKD_NCTX*32-1:0] ls_wb_tval;
+  wire [                      `DKD_NCTX-1:0] ls_wb_irrevocable;
+  wire [                      `DKD_NCTX-1:0] ls_wb_go;
+  wire [                      `DKD_NCTX-1:0] cm_valid;
+  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq;
 
   // device and system register paths
-  wire                                           dr_valid;
-  wire                                           dr_ready;
-  wire [                         `DKD_CTX_W-1:0] dr_ctx;
-  wire                                           dr_primary;
-  wire [                                   31:0] dr_addr;
-  wire [                                    1:0] dr_size;
-  wire                                           drr_valid;
-  wire [                         `DKD_CTX_W-1:0] drr_ctx;
-  wire [                                   31:0] drr_data;
-  wire                                           drr_err;
-  wire                                           dw_valid;
-  wire                                           dw_ready;
-  wire [                         `DKD_CTX_W-1:0] dw_ctx;
-  wire [                                   31:0] dw_addr;
-  wire [                                    1:0] dw_size;
-  wire [                                   31:0] dw_data;
-  wire [                                    3:0] dw_strb;
-  wire                                           dwr_valid;
-  wire [                         `DKD_CTX_W-1:0] dwr_ctx;
-  wire                                           dwr_err;
-  wire                                           sr_valid;
-  wire                                           sr_ready;
-  wire                                           sr_write;
-  wire [                        `DKD_SYS_AW-1:0] sr_addr;
-  wire [                                   31:0] sr_wdata;
-  wire [                                    3:0] sr_strb;
-  wire                                           sr_rvalid;
-  wire [                                   31:0] sr_rdata;
-  wire                                           sr_err;
-  wire                                           buserr_set;
-  wire [                         `DKD_CTX_W-1:0] buserr_ctx;
-  wire [                                   31:0] buserr_addr;
+  wire                                       dr_valid;
+  wire [                     `DKD_CTX_W-1:0] dr_ctx;
+  wire                                       dr_primary;
+  wire [                               31:0] dr_addr;
+  wire [                                1:0] dr_size;
+  wire [                     `DKD_CTX_W-1:0] drr_ctx;
+  wire [                               31:0] drr_data;
+  wire                                       drr_err;
+  wire                                       dw_valid;
+  wire                                       dw_ready;
+  wire [                     `DKD_CTX_W-1:0] dw_ctx;
+  wire [                               31:0] dw_addr;
+  wire [                                1:0] dw_size;
+  wire [                               31:0] dw_data;
+  wire [                                3:0] dw_strb;
+  wire [                     `DKD_CTX_W-1:0] dwr_ctx;
+  wire                                       dwr_err;
+  wire                                       sr_valid;
+  wire                                       sr_ready;
+  wire                                       sr_write;
+  wire [                    `DKD_SYS_AW-1:0] sr_addr;
+  wire [                               31:0] sr_wdata;
+  wire [                                3:0] sr_strb;
+  wire                                       sr_rvalid;
+  wire [                               31:0] sr_rdata;
+  wire                                       sr_err;
+  wire                                       buserr_set;
+  wire [                     `DKD_CTX_W-1:0] buserr_ctx;
+  wire [                               31:0] buserr_addr;
 
   // tcm dma ports
-  wire                                           itcm_dma_req;
-  wire                                           itcm_dma_gnt;
-  wire                                           itcm_dma_we;
-  wire [                       `DKD_ITCM_AW-1:2] itcm_dma_addr;
-  wire [                                   31:0] itcm_dma_wdata;
-  wire [                                    3:0] itcm_dma_wstrb;
-  wire                                           itcm_dma_rvalid;
-  wire [                                   31:0] itcm_dma_rdata;
-  wire                                           dtcm_dma_req;
-  wire                                           dtcm_dma_gnt;
-  wire                                           dtcm_dma_we;
-  wire [                       `DKD_DTCM_AW-1:2] dtcm_dma_addr;
-  wire [                                   31:0] dtcm_dma_wdata;
-  wire [                                    3:0] dtcm_dma_wstrb;
-  wire                                           dtcm_dma_rvalid;
-  wire [                                   31:0] dtcm_dma_rdata;
+  wire                                       itcm_dma_req;
+  wire                                       itcm_dma_gnt;
+  wire                                       itcm_dma_we;
+  wire [                   `DKD_ITCM_AW-1:2] itcm_dma_addr;
+  wire [                               31:0] itcm_dma_wdata;
+  wire [                                3:0] itcm_dma_wstrb;
+  wire                                       itcm_dma_rvalid;
+  wire [                               31:0] itcm_dma_rdata;
+  wire                                       dtcm_dma_req;
+  wire                                       dtcm_dma_gnt;
+  wire                                       dtcm_dma_we;
+  wire [                   `DKD_DTCM_AW-1:2] dtcm_dma_addr;
+  wire [                               31:0] dtcm_dma_wdata;
+  wire [                                3:0] dtcm_dma_wstrb;
+  wire                                       dtcm_dma_rvalid;
+  wire [                               31:0] dtcm_dma_rdata;
 
   // scheduler, interrupts and debug
-  wire [               `DKD_NCTX*`DKD_CST_W-1:0] ctx_state;
-  wire [                          `DKD_NCTX-1:0] ctx_fetch_en;
-  wire [                          `DKD_NCTX-1:0] ctx_issue_en;
-  wire [                         `DKD_CTX_W-1:0] primary_ctx;
-  wire                                           primary_valid;
-  wire [                          `DKD_NCTX-1:0] sched_start_valid;
-  wire [                       `DKD_NCTX*32-1:0] sched_start_pc;
-  wire [               `DKD_NCTX*`DKD_TID_W-1:0] ctx_tid;
-  wire [                          `DKD_NCTX-1:0] halt_req;
-  wire [                          `DKD_NCTX-1:0] wake;
-  wire [                          `DKD_NCTX-1:0] loc_sched;
-  wire [                          `DKD_NCTX-1:0] loc_buserr;
-  wire [                          `DKD_NCTX-1:0] halt_done;
-  wire [                          `DKD_NCTX-1:0] wfi_sleep;
-  wire [                       `DKD_NCTX*32-1:0] ctx_pc;
-  wire [              `DKD_NCTX*`DKD_PRIO_W-1:0] prio;
-  wire [              `DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level;
-  wire [                          `DKD_NCTX-1:0] ctx_irq_en;
-  wire                                           csr_primary_we;
-  wire [                         `DKD_CTX_W-1:0] csr_primary_wdata;
-  wire                                           apb_primary_we;
-  wire [                         `DKD_CTX_W-1:0] apb_primary_wdata;
-  wire [                          `DKD_NCTX-1:0] irq_req;
-  wire [                        `DKD_NCTX*7-1:0] irq_code;
-  wire [              `DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio;
-  wire [                          `DKD_NCTX-1:0] irq_ack;
-  wire [                          `DKD_NCTX-1:0] irq_pending_any;
-  wire [                          `DKD_NCTX-1:0] dbg_halt_req;
-  wire [                          `DKD_NCTX-1:0] dbg_resume;
-  wire [                          `DKD_NCTX-1:0] dbg_pc_we;
-  wire [                                   31:0] dbg_pc_wdata;
-  wire [                          `DKD_NCTX-1:0] dbg_step;
-  wire [                          `DKD_NCTX-1:0] dbg_cfg_ebreak;
-  wire [                          `DKD_NCTX-1:0] dbg_cfg_stepie;
-  wire [                          `DKD_NCTX-1:0] ctx_quiet;
-  wire [                          `DKD_NCTX-1:0] halt_event;
-  wire [                        `DKD_NCTX*3-1:0] halt_code;
+  wire [           `DKD_NCTX*`DKD_CST_W-1:0] ctx_state;
+  wire [                      `DKD_NCTX-1:0] ctx_fetch_en;
+  wire [                      `DKD_NCTX-1:0] ctx_issue_en;
+  wire [                     `DKD_CTX_W-1:0] primary_ctx;
+  wire                                       primary_valid;
+  wire [                      `DKD_NCTX-1:0] sched_start_valid;
+  wire [                   `DKD_NCTX*32-1:0] sched_start_pc;
+  wire [           `DKD_NCTX*`DKD_TID_W-1:0] ctx_tid;
+  wire [                      `DKD_NCTX-1:0] halt_req;
+  wire [                      `DKD_NCTX-1:0] wake;
+  wire [                      `DKD_NCTX-1:0] loc_sched;
+  wire [                      `DKD_NCTX-1:0] loc_buserr;
+  wire [                      `DKD_NCTX-1:0] halt_done;
+  wire [                      `DKD_NCTX-1:0] wfi_sleep;
+  wire [                   `DKD_NCTX*32-1:0] ctx_pc;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] prio;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] ctx_level;
+  wire [                      `DKD_NCTX-1:0] ctx_irq_en;
+  wire                                       csr_primary_we;
+  wire [                     `DKD_CTX_W-1:0] csr_primary_wdata;
+  wire                                       apb_primary_we;
+  wire [                     `DKD_CTX_W-1:0] apb_primary_wdata;
+  wire [                      `DKD_NCTX-1:0] irq_req;
+  wire [                    `DKD_NCTX*7-1:0] irq_code;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio;
+  wire [                      `DKD_NCTX-1:0] irq_ack;
+  wire [                      `DKD_NCTX-1:0] irq_pending_any;
+  wire [                      `DKD_NCTX-1:0] dbg_halt_req;
+  wire [                      `DKD_NCTX-1:0] dbg_resume;
+  wire [                      `DKD_NCTX-1:0] dbg_pc_we;
+  wire [                               31:0] dbg_pc_wdata;
+  wire [                      `DKD_NCTX-1:0] dbg_step;
+  wire [                      `DKD_NCTX-1:0] dbg_cfg_ebreak;
+  wire [                      `DKD_NCTX-1:0] dbg_cfg_stepie;
+  wire [                      `DKD_NCTX-1:0] ctx_quiet;
+  wire [                      `DKD_NCTX-1:0] halt_event;
+  wire [                    `DKD_NCTX*3-1:0] halt_code;
+  wire [                      `DKD_NCTX-1:0] trig_skip;
+  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq;
 
-  // debug triggers and accesses
-  wire [                    `DKD_DBG_NBP*28-1:0] bp_addr;
-  wire [             `DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask;
-  wire [                    `DKD_DBG_NWP*30-1:0] wp_addr;
-  wire [             `DKD_DBG_NWP*`DKD_NCTX-1:0] wp_mask;
-  wire [                       `DKD_DBG_NWP-1:0] wp_load;
-  wire [                       `DKD_DBG_NWP-1:0] wp_store;
-  wire                                           item_valid;
-  wire [                         `DKD_CTX_W-1:0] item_ctx;
-  wire [                                   15:0] item_sel;
-  wire                                           item_write;
-  wire [                                   31:0] item_wdata;
-  wire [                                   31:0] item_rdata;
-  wire                                           item_err;
-  wire                                           dbg_tcm_req;
-  wire                                           dbg_tcm_itcm;
-  wire                                           dbg_tcm_we;
-  wire [                       `DKD_DTCM_AW-1:2] dbg_tcm_addr;
-  wire [                                   31:0] dbg_tcm_wdata;
-  wire [                                    3:0] dbg_tcm_wstrb;
-  wire                                           dbg_tcm_gnt;
-  wire [                                   31:0] dbg_tcm_rdata;
-  wire                                           dbg_bus_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the axi master does not carry debug accesses yet
-  wire                                           dbg_bus_write;
-  wire [                                   31:0] dbg_bus_addr;
-  wire [                                   31:0] dbg_bus_wdata;
-  wire [                                    3:0] dbg_bus_wstrb;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                                           dbg_bus_accept;
-  wire                                           dbg_bus_done;
-  wire [                                   31:0] dbg_bus_rdata;
-  wire                                           dbg_bus_err;
+  // debug triggers
+  wire [                `DKD_DBG_NBP*28-1:0] bp_addr;
+  wire [         `DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask;
+  wire [                `DKD_DBG_NWP*30-1:0] wp_addr;
+  wire [         `DKD_DBG_NWP*`DKD_NCTX-1:0] wp_mask;
+  wire [                   `DKD_DBG_NWP-1:0] wp_load;
+  wire [                   `DKD_DBG_NWP-1:0] wp_store;
+
+  // debug items and memory words
+  wire                                       item_valid;
+  wire [                     `DKD_CTX_W-1:0] item_ctx;
+  wire [                               15:0] item_sel;
+  wire                                       item_write;
+  wire [                               31:0] item_wdata;
+  wire [                               31:0] item_rdata;
+  wire                                       item_err;
+  wire                                       dbg_tcm_req;
+  wire                                       dbg_tcm_itcm;
+  wire                                       dbg_tcm_we;
+  wire [                   `DKD_DTCM_AW-1:2] dbg_tcm_addr;
+  wire [                               31:0] dbg_tcm_wdata;
+  wire [                                3:0] dbg_tcm_wstrb;
+  wire                                       dbg_tcm_gnt;
+  wire [                               31:0] dbg_tcm_rdata;
+  wire                                       dbg_bus_req;
+  wire                                       dbg_bus_write;
+  wire [                               31:0] dbg_bus_addr;
+  wire [                               31:0] dbg_bus_wdata;
+  wire [                                3:0] dbg_bus_wstrb;
+  wire                                       dbg_bus_accept;
+  wire                                       dbg_bus_done;
+  wire [                               31:0] dbg_bus_rdata;
+  wire                                       dbg_bus_err;
+  wire                                       bus_dr_valid;
+  wire                                       bus_dr_ready;
+  wire                                       bus_drr_valid;
+  wire                                       bus_drr_debug;
+  wire                                       bus_dw_valid;
+  wire                                       bus_dwr_valid;
+  wire                                       bus_dwr_debug;
 
   // mpu checks
-  wire [`DKD_NCTX*(`DKD_XLEN-`DKD_MPU_GRAN)-1:0] mpu_fetch_addr;
-  wire [                          `DKD_NCTX-1:0] mpu_fetch_fault;
-  wire [                          `DKD_MPU_ADDR] mpu_data_addr;
-  wire [                          `DKD_NCTX-1:0] mpu_load_fault;
-  wire [                          `DKD_NCTX-1:0] mpu_store_fault;
-  wire [                          `DKD_NCTX-1:0] csr_pend;
-  wire [                          `DKD_NCTX-1:0] trig_skip;
-  wire [               `DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq;
+  wire [      `DKD_NCTX*`DKD_MPU_GRAN_W-1:0] mpu_fetch_addr;
+  wire [                      `DKD_NCTX-1:0] mpu_fetch_fault;
+  wire [                      `DKD_MPU_ADDR] mpu_data_addr;
+  wire [                      `DKD_NCTX-1:0] mpu_load_fault;
+  wire [                      `DKD_NCTX-1:0] mpu_store_fault;
+  wire [                      `DKD_NCTX-1:0] csr_pend;
 
   // counter events
-  wire [                         `DKD_NSLOT-1:0] cnt_issue;
-  wire                                           cnt_pstall;
-  wire [                          `DKD_NCTX-1:0] cnt_retire_pkt;
-  wire [                        `DKD_NCTX*3-1:0] cnt_retire_ops;
+  wire [                     `DKD_NSLOT-1:0] cnt_issue;
+  wire                                       cnt_pstall;
+  wire [                      `DKD_NCTX-1:0] cnt_retire_pkt;
+  wire [                    `DKD_NCTX*3-1:0] cnt_retire_ops;
 
-  // debug device accesses answer an error until the axi master carries them
-  assign dbg_bus_accept = dbg_bus_req;
-  assign dbg_bus_done   = 1'b1;
-  assign dbg_bus_rdata  = 32'd0;
-  assign dbg_bus_err    = 1'b1;
-
-  // ready queue is not built yet
-  wire [4:0] rq_count = 5'd0;
+  // thread operations
+  wire [                  `DKD_RQ_CNT_W-1:0] rq_count;
+  wire                                       thr_valid;
+  wire [                     `DKD_CTX_W-1:0] thr_ctx;
+  wire [                      `DKD_OP_W-1:0] thr_op;
+  wire [                               31:0] thr_rs1;
+  wire [                               31:0] thr_rs2;
+  wire [                    `DKD_PRIO_W-1:0] thr_prio;
+  wire [                      `DKD_NCTX-1:0] thr_req;
+  wire [                      `DKD_NCTX-1:0] thr_done;
+  wire [           `DKD_NCTX*`DKD_TID_W-1:0] thr_result;
+  wire [                      `DKD_NCTX-1:0] div_cancel;
+  wire [                      `DKD_NCTX-1:0] irq_ready;
+  wire [                    `DKD_NCTX*2-1:0] ctx_priv;
+  wire [                      `DKD_NCTX-1:0] start_thread;
+  wire [                   `DKD_NCTX*32-1:0] start_arg;
+  wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] start_prio;
+  wire [                      `DKD_NCTX-1:0] start_mmode;
 
   dkd_fetch u_fetch (
       .clk               (clk),
@@ -469,14 +479,30 @@ module dkd_top (
       .ctx_pc           (ctx_pc),
       .sched_start_valid(sched_start_valid),
       .sched_start_pc   (sched_start_pc),
+      .start_thread     (start_thread),
+      .start_arg        (start_arg),
+      .start_prio       (start_prio),
+      .start_mmode      (start_mmode),
       .primary_ctx      (primary_ctx),
       .primary_valid    (primary_valid),
+      .thr_valid        (thr_valid),
+      .thr_ctx          (thr_ctx),
+      .thr_op           (thr_op),
+      .thr_rs1          (thr_rs1),
+      .thr_rs2          (thr_rs2),
+      .thr_prio         (thr_prio),
+      .thr_req          (thr_req),
+      .irq_ready        (irq_ready),
+      .thr_done         (thr_done),
+      .thr_result       (thr_result),
+      .div_cancel       (div_cancel),
       .prio             (prio),
       .ctx_level        (ctx_level),
       .ctx_irq_en       (ctx_irq_en),
       .csr_primary_we   (csr_primary_we),
       .csr_primary_wdata(csr_primary_wdata),
       .ctx_tid          (ctx_tid),
+      .ctx_priv         (ctx_priv),
       .cnt_retire_pkt   (cnt_retire_pkt),
       .cnt_retire_ops   (cnt_retire_ops),
       .mpu_fetch_addr   (mpu_fetch_addr),
@@ -552,12 +578,12 @@ module dkd_top (
       .sb_empty         (sb_empty),
       .dev_wr_idle      (dev_wr_idle),
       .dr_valid         (dr_valid),
-      .dr_ready         (dr_ready),
+      .dr_ready         (bus_dr_ready),
       .dr_ctx           (dr_ctx),
       .dr_primary       (dr_primary),
       .dr_addr          (dr_addr),
       .dr_size          (dr_size),
-      .drr_valid        (drr_valid),
+      .drr_valid        (bus_drr_valid & ~bus_drr_debug),
       .drr_ctx          (drr_ctx),
       .drr_data         (drr_data),
       .drr_err          (drr_err),
@@ -568,7 +594,7 @@ module dkd_top (
       .dw_size          (dw_size),
       .dw_data          (dw_data),
       .dw_strb          (dw_strb),
-      .dwr_valid        (dwr_valid),
+      .dwr_valid        (bus_dwr_valid & ~bus_dwr_debug),
       .dwr_ctx          (dwr_ctx),
       .dwr_err          (dwr_err),
       .sr_valid         (sr_valid),
@@ -594,33 +620,51 @@ module dkd_top (
   );
 
   dkd_sched u_sched (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .boot_addr        (boot_addr),
-      .boot_run         (boot_run),
-      .csr_primary_we   (csr_primary_we),
-      .csr_primary_wdata(csr_primary_wdata),
-      .apb_primary_we   (apb_primary_we),
-      .apb_primary_wdata(apb_primary_wdata),
-      .dbg_halt_req     (dbg_halt_req),
-      .dbg_resume       (dbg_resume),
-      .dbg_pc_we        (dbg_pc_we),
-      .dbg_pc_wdata     (dbg_pc_wdata),
-      .halt_done        (halt_done),
-      .wfi_sleep        (wfi_sleep),
-      .irq_pending_any  (irq_pending_any),
-      .ctx_pc           (ctx_pc),
-      .ctx_state        (ctx_state),
-      .ctx_fetch_en     (ctx_fetch_en),
-      .ctx_issue_en     (ctx_issue_en),
-      .primary_ctx      (primary_ctx),
-      .primary_valid    (primary_valid),
-      .sched_start_valid(sched_start_valid),
-      .sched_start_pc   (sched_start_pc),
-      .ctx_tid          (ctx_tid),
-      .halt_req         (halt_req),
-      .wake             (wake),
-      .loc_sched        (loc_sched)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .boot_addr         (boot_addr),
+      .boot_run          (boot_run),
+      .csr_primary_we    (csr_primary_we),
+      .csr_primary_wdata (csr_primary_wdata),
+      .apb_primary_we    (apb_primary_we),
+      .apb_primary_wdata (apb_primary_wdata),
+      .dbg_halt_req      (dbg_halt_req),
+      .dbg_resume        (dbg_resume),
+      .dbg_pc_we         (dbg_pc_we),
+      .dbg_pc_wdata      (dbg_pc_wdata),
+      .halt_done         (halt_done),
+      .wfi_sleep         (wfi_sleep),
+      .irq_pending_any   (irq_pending_any),
+      .irq_ready         (irq_ready),
+      .ctx_pc            (ctx_pc),
+      .thr_valid         (thr_valid),
+      .thr_ctx           (thr_ctx),
+      .thr_op            (thr_op),
+      .thr_rs1           (thr_rs1),
+      .thr_rs2           (thr_rs2),
+      .thr_prio          (thr_prio),
+      .priv              (ctx_priv),
+      .thr_req           (thr_req),
+      .ctx_drained       (sb_empty & dev_wr_idle),
+      .thr_done          (thr_done),
+      .thr_result        (thr_result),
+      .div_cancel        (div_cancel),
+      .ctx_state         (ctx_state),
+      .ctx_fetch_en      (ctx_fetch_en),
+      .ctx_issue_en      (ctx_issue_en),
+      .primary_ctx       (primary_ctx),
+      .primary_valid     (primary_valid),
+      .sched_start_valid (sched_start_valid),
+      .sched_start_pc    (sched_start_pc),
+      .sched_start_thread(start_thread),
+      .sched_start_arg   (start_arg),
+      .sched_start_prio  (start_prio),
+      .sched_start_mmode (start_mmode),
+      .ctx_tid           (ctx_tid),
+      .rq_count          (rq_count),
+      .halt_req          (halt_req),
+      .wake              (wake),
+      .loc_sched         (loc_sched)
   );
 
   dkd_apb_regs u_apb_regs (
@@ -650,6 +694,7 @@ module dkd_top (
       .apb_primary_wdata(apb_primary_wdata),
       .ctx_state        (ctx_state),
       .rq_count         (rq_count),
+      .ctx_tid          (ctx_tid),
       .ctx_pc           (ctx_pc),
       .loc_sched        (loc_sched),
       .buserr_set       (buserr_set),
@@ -710,65 +755,106 @@ module dkd_top (
       .bus_err          (dbg_bus_err)
   );
 
+  // debug words use the device paths only in cycles the load/store unit leaves them idle
+  wire dbg_read_go = dbg_bus_req & ~dbg_bus_write & ~dr_valid;
+  wire dbg_write_go = dbg_bus_req & dbg_bus_write & ~dw_valid;
+  wire dbg_read_done = bus_drr_valid & bus_drr_debug;
+
+  assign bus_dr_valid   = dr_valid | dbg_read_go;
+  assign bus_dw_valid   = dw_valid | dbg_write_go;
+  assign dbg_bus_accept = (dbg_read_go & bus_dr_ready) | (dbg_write_go & dw_ready);
+  assign dbg_bus_done   = dbg_read_done | (bus_dwr_valid & bus_dwr_debug);
+  assign dbg_bus_rdata  = drr_data;
+  assign dbg_bus_err    = dbg_read_done ? drr_err : dwr_err;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // the cache ports stay idle until the caches are connected
   dkd_axi_master u_axi_master (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dr_valid     (dr_valid),
-      .dr_ready     (dr_ready),
-      .dr_ctx       (dr_ctx),
-      .dr_primary   (dr_primary),
-      .dr_addr      (dr_addr),
-      .dr_size      (dr_size),
-      .drr_valid    (drr_valid),
-      .drr_ctx      (drr_ctx),
-      .drr_data     (drr_data),
-      .drr_err      (drr_err),
-      .dw_valid     (dw_valid),
-      .dw_ready     (dw_ready),
-      .dw_ctx       (dw_ctx),
-      .dw_addr      (dw_addr),
-      .dw_size      (dw_size),
-      .dw_data      (dw_data),
-      .dw_strb      (dw_strb),
-      .dwr_valid    (dwr_valid),
-      .dwr_ctx      (dwr_ctx),
-      .dwr_err      (dwr_err),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock (m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arlock (m_axi_arlock),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dr_valid        (bus_dr_valid),
+      .dr_ready        (bus_dr_ready),
+      .dr_ctx          (dr_ctx),
+      .dr_primary      (dr_primary & dr_valid),
+      .dr_addr         (dr_valid ? dr_addr : dbg_bus_addr),
+      .dr_size         (dr_valid ? dr_size : 2'd2),
+      .dr_debug        (~dr_valid),
+      .drr_valid       (bus_drr_valid),
+      .drr_ctx         (drr_ctx),
+      .drr_debug       (bus_drr_debug),
+      .drr_data        (drr_data),
+      .drr_err         (drr_err),
+      .dw_valid        (bus_dw_valid),
+      .dw_ready        (dw_ready),
+      .dw_ctx          (dw_ctx),
+      .dw_addr         (dw_valid ? dw_addr : dbg_bus_addr),
+      .dw_size         (dw_valid ? dw_size : 2'd2),
+      .dw_data         (dw_valid ? dw_data : dbg_bus_wdata),
+      .dw_strb         (dw_valid ? dw_strb : dbg_bus_wstrb),
+      .dw_debug        (~dw_valid),
+      .dwr_valid       (bus_dwr_valid),
+      .dwr_ctx         (dwr_ctx),
+      .dwr_debug       (bus_dwr_debug),
+      .dwr_err         (dwr_err),
+      .ic_rd_valid     (1'b0),
+      .ic_rd_ready     (),
+      .ic_rd_slot      (1'b0),
+      .ic_rd_addr      (32'd0),
+      .dc_rd_valid     (1'b0),
+      .dc_rd_ready     (),
+      .dc_rd_mshr      (2'd0),
+      .dc_rd_addr      (32'd0),
+      .line_beat_valid (),
+      .line_beat_id    (),
+      .line_beat_index (),
+      .line_beat_data  (),
+      .line_beat_err   (),
+      .line_beat_last  (),
+      .dc_wb_valid     (1'b0),
+      .dc_wb_ready     (),
+      .dc_wb_tag       (2'd0),
+      .dc_wb_addr      (32'd0),
+      .dc_wb_data      (512'd0),
+      .dc_wb_resp_valid(),
+      .dc_wb_resp_tag  (),
+      .dc_wb_resp_err  (),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arlock    (m_axi_arlock),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   dkd_axi_slave u_axi_slave (
       .clk            (clk),
