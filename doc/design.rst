@@ -539,7 +539,8 @@ halted is where the context resumes, and ``DBG_PC`` reads it back.
 ``DBG_CAUSE`` keeps the cause of the last halt until the next one.
 
 A step of a halted context runs exactly one packet and halts again with cause
-step. A secondary packet that splits across cycles counts as one packet. No
+step. A secondary packet that splits across cycles counts as one packet, and a
+packet of four nops, which the merge unit passes over, does not count. No
 further packet of the context issues until the halt. A stepped packet that
 waits at WB, such as a device load, completes first, and a trap taken by the
 stepped packet counts as the step, so the context halts with its PC at the

@@ -53,7 +53,12 @@ set in the custom opcode space.
 - Shared radix-4 divider that parks a secondary divide when the primary needs
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
-  controller, WFI, and halt and resume over APB.
+  controller and WFI.
+- A 16-region MPU per context, checked beside the I-TCM read for fetch and in
+  EX1 for loads and stores, with locked regions that bind M mode.
+- Debug over APB: halt, resume and packet step per context, four breakpoints
+  and two watchpoints, EBREAK halts, register, accumulator and CSR access of a
+  halted context, and word access to the TCMs and the bus.
 - AXI4 128-bit master for device accesses, AXI4 64-bit slave into both TCMs,
   APB system registers and cycle, issue, retire and stall counters.
 
@@ -131,10 +136,15 @@ found by a test, a proof or by reading.
 - The I-cache, the D-cache and its MSHRs are not built. The cacheable region
   faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
   unused.
-- The MPU is not built, and its CSRs are illegal.
-- Packet step, breakpoints, watchpoints and register and memory access over
-  APB are not built, so the corner case of an interrupt during a packet step is
-  not covered.
+- The reference model does not execute the MPU or the debug halts yet, so the
+  `mpu` and `debug_core` programs and the corner case of an interrupt during a
+  packet step are not checked against it.
+- Breakpoints are compared with the head packet in MG, so the compare sits on
+  the primary's issue path. Its depth is that of the register hazard check, but
+  no synthesis run has timed it.
+- The MPU check of a load or store follows the EX1 address adder in the same
+  cycle (about 2 ns at the slow corner before placement), with no synthesis
+  figure yet.
 - `make pnr` has not passed. No unit reached a routed and checked layout: the
   system register block was stopped in detailed routing after 51 minutes, and
   the AXI slave failed hold repair in clock-tree synthesis because the port
