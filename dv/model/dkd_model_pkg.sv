@@ -12,6 +12,7 @@ package dkd_model_pkg;
   localparam bit [31:0] SYS_SIZE = 32'h0001_0000;
   localparam bit [31:0] DEV_BASE = 32'h4000_0000;
   localparam bit [31:0] DEV_END = 32'h8000_0000;
+  localparam bit [31:0] CACHE_BASE = 32'h8000_0000;
   localparam int ITCM_WORDS = 16384;
   localparam int DTCM_WORDS = 32768;
 
@@ -282,6 +283,8 @@ package dkd_model_pkg;
     bit [3:0] itcm_valid[ITCM_WORDS];
     bit [31:0] dtcm[DTCM_WORDS];
     bit [3:0] dtcm_valid[DTCM_WORDS];
+    // code in the cacheable region, by word address
+    bit [31:0] cached_code[bit [29:0]];
 
     // architectural state per context
     bit [31:0] x[NCTX][32];
@@ -410,8 +413,25 @@ package dkd_model_pkg;
           dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], data, strb);
           dtcm_valid[addr[16:2]] |= strb;
         end
-        default: ;
+        default:
+        if (addr >= CACHE_BASE)
+          cached_code[addr[31:2]] = strobe_merge(cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 0, data, strb);
       endcase
+    endfunction
+
+    // a fetch from the cacheable region sees memory, the i-cache being invisible,
+    // and faults when an error window touches the packet's 64-byte line
+    function bit fetch_ok(bit [31:0] addr);
+      bit [31:0] line = {addr[31:6], 6'd0};
+      if (addr < ITCM_BASE + ITCM_SIZE) return 1;
+      if (addr < CACHE_BASE) return 0;
+      foreach (err_windows[i]) if (err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 0;
+      return 1;
+    endfunction
+
+    function bit [31:0] fetch_word(bit [31:0] addr);
+      if (addr < ITCM_BASE + ITCM_SIZE) return itcm[addr[15:2]];
+      return cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 32'h0;
     endfunction
 
     function bit [31:0] read_word(bit [31:0] addr);
@@ -820,10 +840,13 @@ package dkd_model_pkg;
       if (state[c] == ST_FREE) err = $sformatf("context %0d retired a packet while free", c);
 
       // fetch
-      if (p >= ITCM_BASE + ITCM_SIZE) return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (!fetch_ok(p)) return trap_entry(c, r, EXC_INSN_FAULT, p);
       for (int k = 0; k < 4; k++) begin
-        op[k] = itcm[int'(p[15:2])+k];
-        if (!itcm_loaded[int'(p[15:2])+k]) err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
+        op[k] = fetch_word(p + 4 * k);
+        if (p < CACHE_BASE && !itcm_loaded[int'(p[15:2])+k])
+          err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
+        if (p >= CACHE_BASE && !cached_code.exists(p[31:2] + k))
+          err = $sformatf("fetch of unloaded cacheable word at %08x", p + 4 * k);
       end
 
       // packet legality
@@ -1122,8 +1145,8 @@ package dkd_model_pkg;
 
     // a packet of four canonical nops is passed over without a retire event
     function bit packet_empty(int c);
-      if (pc[c] >= ITCM_BASE + ITCM_SIZE) return 0;
-      for (int k = 0; k < 4; k++) if (itcm[int'(pc[c][15:2])+k] != NOP) return 0;
+      if (!fetch_ok(pc[c])) return 0;
+      for (int k = 0; k < 4; k++) if (fetch_word(pc[c] + 4 * k) != NOP) return 0;
       return 1;
     endfunction
 
