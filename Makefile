@@ -116,6 +116,20 @@ $(BUILD)/tests/randiso_%.S: $(SCRIPTS)/randgen.py
 	@mkdir -p $(@D)
 	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device -o $@
 
+# the same with code in the cacheable region: the primary alone, and the
+# secondaries of four contexts
+$(BUILD)/tests/randc_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --cached 0 -o $@
+
+$(BUILD)/tests/randmtc_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --cached 1,2,3 -o $@
+
+$(BUILD)/tests/randisoc_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device --cached 1,2,3 -o $@
+
 $(BUILD)/tests/rand%.elf: $(BUILD)/tests/rand%.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
 	$(CROSS)gcc $(ASM_FLAGS) -o $@ $<
 
@@ -128,6 +142,10 @@ $(BUILD)/tests/%.pkt.S: $(BUILD)/tests/%.s $(SCRIPTS)/packetize.py
 
 $(BUILD)/tests/%.elf: $(BUILD)/tests/%.pkt.S $(CASES)/include/crt0.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
 	$(CROSS)gcc $(ASM_FLAGS) -o $@ $(CASES)/include/crt0.S $<
+
+# c programs with all their code in the cacheable region
+$(BUILD)/tests/%_cached.elf: $(BUILD)/tests/%.pkt.S $(CASES)/include/crt0.S $(CASES)/include/dkd_pkt.inc dv/tests/link_cached.ld
+	$(CROSS)gcc $(subst dv/tests/link.ld,dv/tests/link_cached.ld,$(ASM_FLAGS)) -o $@ $(CASES)/include/crt0.S $<
 
 $(BUILD)/tests/%.hex: $(BUILD)/tests/%.elf $(SCRIPTS)/mkimage.py
 	$(PYTHON) $(SCRIPTS)/mkimage.py $< -o $@

@@ -27,8 +27,8 @@ Units
      - Modules
      - Job
    * - Fetch
-     - ``dkd_fetch``, ``dkd_fetch_port``, ``dkd_itcm``, ``dkd_bpred``, ``dkd_ras``, ``dkd_pktbuf``, ``dkd_decode``
-     - two fetch ports, I-TCM, prediction, packet buffers, decode
+     - ``dkd_fetch``, ``dkd_fetch_port``, ``dkd_itcm``, ``dkd_icache``, ``dkd_bpred``, ``dkd_ras``, ``dkd_pktbuf``, ``dkd_decode``
+     - two fetch ports, I-TCM, I-cache, prediction, packet buffers, decode
    * - Merge and issue
      - ``dkd_merge``, ``dkd_scoreboard``, ``dkd_arb``
      - per-slot arbitration, hazards
@@ -60,8 +60,8 @@ Pipeline
 ============ ===========================================================================
 Stage        Work
 ============ ===========================================================================
-F1           fetch-port arbitration, I-TCM address, predictor lookup, next fetch PC
-F2           I-TCM data, predecode
+F1           fetch-port arbitration, I-TCM or I-cache address, predictor lookup, next fetch PC
+F2           I-TCM data, or I-cache tag compare and way select, predecode
 PB           decode, write the context's packet buffer
 MG           hazard check, primary issue, per-slot arbitration among secondaries
 RD           register read with write-through, operand capture for split packets
@@ -221,7 +221,8 @@ Shared resource         Rule
 ======================= ==================================================================
 Slots                   The primary takes its valid slots first.
 Registers, bypass       Private to each context.
-Fetch                   Port P serves only the primary and wins every I-TCM bank conflict.
+Fetch                   Port P serves only the primary and wins every I-TCM bank and
+                        I-cache conflict. I-cache fills never touch the I-TCM.
 Branch predictor        Separate halves for port P and port S.
 Divider                 A primary divide starts at once, a secondary divide is parked.
 D-TCM banks             The primary's load, then the primary's drain, then DMA and
@@ -287,6 +288,69 @@ goes to the half that made the prediction.
 
 Each context has a four-packet buffer, written in PB after decode. A
 secondary has prefetched packets in it, but the merge unit sees only the head.
+
+A context fetches from the I-TCM or from the cacheable region. A fetch from
+any other address, or from a line whose fill failed, yields a fault packet
+that traps at WB with cause 1 (instruction access fault) and the packet
+address in ``mtval``, and the context fetches nothing more until it is
+redirected.
+
+I-cache
+~~~~~~~
+
+The I-cache holds 32 KB of the cacheable region in two ways of 256 sets with
+64-byte lines. Address bits 31:14 are the tag, bits 13:6 the set and bits 5:4
+the packet within the line. Each way has two data macros, one for packets 0
+and 1 of every line and one for packets 2 and 3, and a tag macro whose entry
+holds the tag and the 16 valid bits of the line's four packets. The valid bit
+of each line and the way each set used last are flops, so the cache is empty
+after reset.
+
+One lookup is made per cycle. In F1 a fill that writes the arrays comes
+first, then port P, then port S, so a secondary that fetches from the
+cacheable region is not chosen in a cycle in which the primary or a fill uses
+the cache. The lookup reads the data macro of the packet's half in both ways
+and both tag macros. In F2 the tags are compared, and the packet and its
+valid bits are taken from the way that hits. A hit reaches PB two cycles after
+F1, exactly as an I-TCM packet does.
+
+A miss is marked at F2. At PB the missed packet is not written into the
+buffer, the younger fetches of its context are dropped, the context's fetch
+PC is set back to the missed packet and the context waits. The miss then
+joins a fill of the same line if one is in flight, or takes a free fill slot.
+A new fill picks its victim way (the way a fill of the same set in flight
+leaves free, else an invalid way, else the way not used last), clears that
+way's valid bit and reads the line on read ID 4 plus its slot. When both slots
+are busy with other lines the context waits for either to end and then
+fetches again. Up to two fills are outstanding, and only the contexts waiting
+for a line are stalled.
+
+The line arrives as four beats in order. Beats 0 and 1 are written as one
+data row and beats 2 and 3 as the other, and the second write also writes the
+tag entry with the valid bits predecoded from the beats (an operation is
+valid unless it is the canonical nop). Each write holds off both ports'
+lookups for that cycle. The line's valid bit is set with the tag, unless a
+beat had an error or the fill was marked by an invalidation. In the next
+cycle the waiting contexts are released and fetch again.
+
+With the read address channel free and the four beats back to back, a miss
+costs 10 cycles plus the bus latency from the acceptance of the read address
+to the first beat, counted from the cycle in which the packet would have
+reached PB to the cycle in which it does.
+
+FENCE.I and IINVALALL commit like other packets. In the cycle in which either
+commits, every valid bit is cleared and every fill in flight is marked, so it
+completes its bus read but leaves its line invalid, and the contexts waiting
+for it fetch again. The younger packets of the committing context are
+dropped and fetched again after the invalidation. The I-cache does not snoop
+writes, and the interface description gives the rule for software that
+writes code.
+
+A fill with an error response on any beat leaves its line invalid. Each
+context that waited for that fill because of its own miss fetches the missed
+packet as a fault packet. The fault is therefore reported for any packet of a
+line whose fill fails, whichever beat had the error, and a later fetch of the
+line tries the fill again.
 
 Thread scheduler
 ----------------
@@ -401,6 +465,27 @@ D-cache, and are not ordered against the stores that a context has buffered.
 The host halts a context and cleans the D-cache before it reads data that the
 context wrote.
 
+Bus interface
+-------------
+
+The AXI master carries the I-cache fills, the D-cache refills and
+write-backs, and the device accesses of every context and of debug, on the
+read IDs that the interface description lists. One address register drives
+the read address channel. It takes the primary's device read whenever it is
+empty or being accepted, so that read waits at most for one read already
+presented, and otherwise serves the D-cache, the I-cache and the secondary
+device reads in turn. Device read responses are matched with a queue of
+requesters per ID. Line beats are passed to both caches one cycle after they
+arrive, with their ID and their index in the line, in the order the bus
+returns them, and the caches take every beat.
+
+Device writes keep ID 0 and their order. A D-cache write-back is copied into a
+one-line buffer and sent as a four-beat burst on ID 4 plus its tag, so it can
+be outstanding together with device writes. When both wait for the write
+address channel the device write goes first, and the write-back goes next.
+A queue records the order of the write addresses so that the write data
+follows it, and write responses are matched by ID.
+
 RAMs
 ----
 
@@ -413,4 +498,10 @@ Array    Organisation                                      Macros
 I-TCM    two banks of four operation lanes, each word an   8 of 2048x39
          operation, its valid bit and six spare bits
 D-TCM    four banks of 8192 words                          16 of 2048x39
+I-cache  per way, packets 0 and 1 of each line in one      4 of 256x256
+data     macro and packets 2 and 3 in the other
+I-cache  per way, the tag (18 bits) and the line's 16      2 of 256x34
+tags     valid bits
 ======== ================================================= ================
+
+The I-cache valid bits (2 x 256) and used-way bits (256) are flops.

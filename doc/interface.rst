@@ -40,7 +40,7 @@ I-TCM             ``0x0000_0000``   64 KB   fetch and the AXI slave. A core load
 D-TCM             ``0x0002_0000``   128 KB  core loads and stores and the AXI slave
 System registers  ``0x0004_0000``   64 KB   core loads and stores (device accesses) and APB
 Device            ``0x4000_0000``   1 GB    core loads and stores, uncached, through the AXI master
-Cacheable         ``0x8000_0000``   2 GB    not in this release: fetch, load and store fault
+Cacheable         ``0x8000_0000``   2 GB    fetch through the I-cache. Loads and stores fault in this release
 ================= ================= ======= ===========================================================
 
 Every other address raises an access fault. The AXI slave uses the same
@@ -374,4 +374,13 @@ APB and core access to one system register in one cycle  the core access is serv
 Debug halt and an interrupt for one context              the interrupt entry is taken first if it is due at the
                                                          same boundary, and the halt stops at the handler
 LR.W reservation and a DMA or other-context store        the store clears the reservation, and SC.W fails
+A write by DMA, the D-cache or another bus master to     fetch keeps returning the old packet until the line is
+cacheable code that the I-cache holds                    replaced or invalidated. Software that writes code
+                                                         cleans the D-cache lines it wrote, waits for their
+                                                         write-backs with FENCE, and then runs IINVALALL or
+                                                         FENCE.I before the code is fetched
+IINVALALL or FENCE.I while I-cache fills are in flight   the fills complete on the bus but leave their lines
+                                                         invalid, and their contexts fetch again
+Two contexts miss on one line                            the second joins the fill of the first, and both are
+                                                         released when it ends
 ======================================================== =========================================================

@@ -4,5 +4,6 @@ rtl/fetch/dkd_bpred.v
 rtl/fetch/dkd_ras.v
 rtl/fetch/dkd_pktbuf.v
 rtl/fetch/dkd_itcm.v
+rtl/fetch/dkd_icache.v
 rtl/fetch/dkd_fetch_port.v
 rtl/fetch/dkd_fetch.v

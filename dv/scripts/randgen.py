@@ -224,7 +224,7 @@ class Generator:
         return out
 
 
-def program(seed, contexts, packets, secondary_packets, device_primary):
+def program(seed, contexts, packets, secondary_packets, device_primary, cached=()):
     rng = random.Random(seed)
     generators = []
     for context in range(contexts):
@@ -236,12 +236,22 @@ def program(seed, contexts, packets, secondary_packets, device_primary):
     out = ['.include "dkd_pkt.inc"', "", f"# random program, seed {seed}", "",
            '  .section .text.boot, "ax"', "  .globl _start", "_start:"]
     for context in range(contexts):
-        out.append(f'  pkt nop, nop, nop, "jal x0, c{context}_main"')
+        start = f"c{context}_far" if context in cached else f"c{context}_main"
+        out.append(f'  pkt nop, nop, nop, "jal x0, {start}"')
     out += ["", "  .text"]
+
+    # code in the cacheable region is out of jal range, so it is entered through t3
+    for context in sorted(c for c in cached if c < contexts):
+        out += [f"c{context}_far:",
+                f'  pkt "lui t3, %hi(c{context}_main)"',
+                f'  pkt nop, nop, nop, "jalr x0, %lo(c{context}_main)(t3)"']
+    out.append("")
 
     # secondaries first, so that the primary ends its own code section
     for generator in generators[1:] + generators[:1]:
-        out += generator.program(last=generator.context == 0) + [""]
+        section = ['  .section .cached, "ax"'] if generator.context in cached else ["  .text"]
+        out += section + generator.program(last=generator.context == 0) + [""]
+    out.append("  .text")
     out += ["  .data", "  .balign 16"]
     for generator in generators:
         out += generator.data()
@@ -255,10 +265,13 @@ def main():
     parser.add_argument("--packets", type=int, default=600)
     parser.add_argument("--secondary-packets", type=int, default=300)
     parser.add_argument("--no-primary-device", action="store_true")
+    parser.add_argument("--cached", default="",
+                        help="comma-separated contexts whose code goes in the cacheable region")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
+    cached = {int(context) for context in args.cached.split(",") if context}
     text = program(args.seed, args.contexts, args.packets, args.secondary_packets,
-                   not args.no_primary_device)
+                   not args.no_primary_device, cached)
     with open(args.output, "w") as handle:
         handle.write(text)
 

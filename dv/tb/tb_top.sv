@@ -355,6 +355,26 @@ module tb_top;
     end
   end
 
+  // i-cache fills on read ids 4 and 5
+  bit two_fills_expected = 0;
+  longint fills = 0;
+  longint two_fill_cycles = 0;
+  bit [1:0] fill_busy = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) fill_busy <= 0;
+    else begin
+      if (fill_busy == 2'b11) two_fill_cycles++;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (m_axi_arvalid && m_axi_arready && m_axi_arid == 3'(4 + slot)) begin
+          fill_busy[slot] <= 1'b1;
+          fills++;
+        end else if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 3'(4 + slot))
+          fill_busy[slot] <= 1'b0;
+      end
+    end
+  end
+
   // a primary device read goes out only after every device write of the context has its response
   longint write_responses = 0;
 
@@ -625,6 +645,13 @@ module tb_top;
       if (!rst_n || u_mem.dma_requests.size() == 0) continue;
       request = u_mem.dma_requests.pop_front();
       addr = {request[31:2], 2'b00};
+      // a cacheable word is written into memory behind the master port, as another bus master would
+      if (addr >= CACHE_BASE) begin
+        for (int b = 0; b < 4; b++) if (request[32+b]) u_mem.mem[addr+b] = request[36+8*b+:8];
+        iss.write_word(addr, request[67:36], request[35:32]);
+        u_mem.dma_done++;
+        continue;
+      end
       data = '{{request[67:36], request[67:36]}};
       strb = '{addr[2] ? {request[35:32], 4'h0} : {4'h0, request[35:32]}};
       u_dma.write_burst(4'h1, addr, 8'd0, 3'd2, BURST_INCR, data, strb, resp, ok);
@@ -730,6 +757,10 @@ module tb_top;
       $display("reads of id %0d stalled %0d cycles with an edge on source %0d: %0d", u_mem.ar_stall_id,
                u_mem.ar_stall_cycles, ar_stall_source, u_mem.ar_stalls);
       if (u_mem.ar_stalls == 0) dkd_tb_pkg::fail($sformatf("no read of id %0d to stall", u_mem.ar_stall_id));
+    end
+    if (fills != 0 || two_fills_expected) begin
+      $display("i-cache fills %0d, cycles with both fill ids outstanding %0d", fills, two_fill_cycles);
+      if (two_fills_expected && two_fill_cycles == 0) dkd_tb_pkg::fail("no cycle with two i-cache fills outstanding");
     end
     if (u_dma.errors + u_apb.errors + u_irq.errors != 0)
       dkd_tb_pkg::fail($sformatf("bus models reported %0d errors", u_dma.errors + u_apb.errors + u_irq.errors));
@@ -1543,6 +1574,13 @@ module tb_top;
         ar_stall_source = value;
       end else dkd_tb_pkg::fail($sformatf("+ar_stall=%s, expected id,cycles,source", text));
     end
+    if ($value$plusargs("axi_error=%s", text)) begin
+      if ($sscanf(text, "%h,%h", value, number) == 2) begin
+        u_mem.add_error(value, number, RESP_SLVERR);
+        iss.add_err_window(value, number, RESP_SLVERR);
+      end else dkd_tb_pkg::fail($sformatf("+axi_error=%s, expected lo,hi", text));
+    end
+    if ($test$plusargs("two_fills")) two_fills_expected = 1;
     u_dma.configure(dkd_tb_pkg::seed + 1, 20, 80);
     iss.add_err_window(DEV_SLVERR_LO, DEV_SLVERR_HI, RESP_SLVERR);
     iss.add_err_window(DEV_DECERR_LO, DEV_DECERR_HI, RESP_DECERR);

@@ -112,7 +112,10 @@ module dkd_pipe (
 
     // counter events
     output wire [  `DKD_NCTX-1:0] cnt_retire_pkt,
-    output wire [`DKD_NCTX*3-1:0] cnt_retire_ops
+    output wire [`DKD_NCTX*3-1:0] cnt_retire_ops,
+
+    // fence.i or iinvalall committed
+    output wire ic_inval
 );
 
   localparam integer XLen = `DKD_XLEN;
@@ -709,7 +712,8 @@ module dkd_pipe (
       .rt_irq(rt_irq),
       .rt_div_we(rt_div_we),
       .rt_div_rd(rt_div_rd),
-      .rt_div_data(rt_div_data)
+      .rt_div_data(rt_div_data),
+      .ic_inval(ic_inval)
   );
 
   // context has a packet between rd and wb, in hold, waiting or with a csr update queued

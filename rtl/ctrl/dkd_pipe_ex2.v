@@ -332,7 +332,8 @@ module dkd_pipe_ex2 (
     wb_next_pc_reg <= ex2_br_next_pc;
     wb_mret_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_MRET);
     wb_wfi_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_WFI);
-    wb_fencei_reg <= ex2_sys && (ex2_op3 == `DKD_SYS_FENCEI);
+    wb_fencei_reg <= (ex2_sys && (ex2_op3 == `DKD_SYS_FENCEI)) ||
+        ((ex2_fu3 == `DKD_FU_CMO) && !ex2_uop3[`DKD_UOP_ILL] && (ex2_op3 == `DKD_CMO_IINVALALL));
     wb_csr_we_reg <= csr_write && !csr_illegal;
     wb_csr_addr_reg <= ex2_imm3[CsrNumW-1:0];
     wb_csr_wdata_reg <= csr_new;

@@ -158,7 +158,10 @@ module dkd_trap (
     output wire [                     `DKD_NCTX-1:0] rt_irq,
     output wire [                     `DKD_NCTX-1:0] rt_div_we,
     output wire [                   `DKD_NCTX*5-1:0] rt_div_rd,
-    output wire [           `DKD_NCTX*`DKD_XLEN-1:0] rt_div_data
+    output wire [           `DKD_NCTX*`DKD_XLEN-1:0] rt_div_data,
+
+    // fence.i or iinvalall committed
+    output wire ic_inval
 );
 
   localparam integer XLen = `DKD_XLEN;
@@ -199,6 +202,9 @@ module dkd_trap (
   reg [NCtx-1:0] mret_pend_reg;
 
   wire [NCtx-1:0] csr_pend_any = trap_pend_reg | csrw_pend_reg | mret_pend_reg;
+  wire [NCtx-1:0] fencei_commit;
+
+  assign ic_inval = |fencei_commit;
 
   genvar ctx;
   generate
@@ -331,7 +337,8 @@ module dkd_trap (
           .rt_irq(rt_irq[ctx]),
           .rt_div_we(rt_div_we[ctx]),
           .rt_div_rd(rt_div_rd[ctx*RegW+:RegW]),
-          .rt_div_data(rt_div_data[ctx*XLen+:XLen])
+          .rt_div_data(rt_div_data[ctx*XLen+:XLen]),
+          .fencei_commit(fencei_commit[ctx])
       );
     end
   endgenerate

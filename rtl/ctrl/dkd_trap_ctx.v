@@ -161,7 +161,10 @@ module dkd_trap_ctx #(
     output wire                            rt_irq,
     output wire                            rt_div_we,
     output wire [                     4:0] rt_div_rd,
-    output wire [           `DKD_XLEN-1:0] rt_div_data
+    output wire [           `DKD_XLEN-1:0] rt_div_data,
+
+    // fence.i or iinvalall committed
+    output wire fencei_commit
 );
 
   localparam integer XLen = `DKD_XLEN;
@@ -404,6 +407,8 @@ module dkd_trap_ctx #(
 
   // flush and redirect
   wire wb_young = ev_wait || (ev_commit && (eff_mret || eff_fencei));
+
+  assign fencei_commit = ev_commit && eff_fencei;
   wire wb_flush = kill_ctx || wb_young;
   wire br_flush = !wb_flush && br_valid && (br_ctx == CtxId) && br_mispredict;
   reg [XLen-1:0] redirect_pc;

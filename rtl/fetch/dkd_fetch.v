@@ -46,7 +46,20 @@ module dkd_fetch (
     input  wire [            31:0] itcm_dma_wdata,
     input  wire [             3:0] itcm_dma_wstrb,
     output wire                    itcm_dma_rvalid,
-    output wire [            31:0] itcm_dma_rdata
+    output wire [            31:0] itcm_dma_rdata,
+
+    // i-cache invalidation and line reads
+    input  wire         ic_inval,
+    output wire         ic_rd_valid,
+    input  wire         ic_rd_ready,
+    output wire         ic_rd_slot,
+    output wire [ 31:0] ic_rd_addr,
+    input  wire         line_beat_valid,
+    input  wire [  2:0] line_beat_id,
+    input  wire [  1:0] line_beat_index,
+    input  wire [127:0] line_beat_data,
+    input  wire         line_beat_err,
+    input  wire         line_beat_last
 );
 
   localparam integer C = `DKD_NCTX;
@@ -70,6 +83,8 @@ module dkd_fetch (
 
   localparam [31:0] ItcmBase = `DKD_ITCM_BASE;
   localparam [31-`DKD_ITCM_AW:0] ItcmTag = ItcmBase[31:`DKD_ITCM_AW];
+  localparam [31:0] CacheBase = `DKD_CACHE_BASE;
+  localparam [31-`DKD_CACHE_AW:0] CacheTag = CacheBase[31:`DKD_CACHE_AW];
   localparam [31:0] BufDepthWord = BufDepth;
   localparam [CountW-1:0] BufFull = BufDepthWord[CountW-1:0];
 
@@ -81,6 +96,9 @@ module dkd_fetch (
   reg [`DKD_CTX_W-1:0] s_last_reg;
 
   wire [C-1:0] outside;
+  wire [C-1:0] cached;
+  wire [C-1:0] ic_wait;
+  wire [C-1:0] ic_err;
   wire [C-1:0] bank;
   wire [C-1:0] can_fetch;
   wire [C*CountW-1:0] buf_count;
@@ -123,6 +141,13 @@ module dkd_fetch (
 
   wire [4*33-1:0] p_rdata;
   wire [4*33-1:0] s_rdata;
+  wire [4*33-1:0] p_itcm_rdata;
+  wire [4*33-1:0] s_itcm_rdata;
+  wire [4*33-1:0] ic_rdata;
+  wire ic_hit;
+  wire ic_fill_write;
+  wire p_pb_miss;
+  wire s_pb_miss;
   // port s never asks for a bank that port p holds, the checker watches the grant
   /* verilator lint_off UNUSEDSIGNAL */
   wire s_gnt;
@@ -149,34 +174,41 @@ module dkd_fetch (
           {2'd0, p_pb_busy & (p_pb_ctx == ctx)} + {2'd0, s_pb_busy & (s_pb_ctx == ctx)};
       wire [CountW:0] used = {1'b0, buf_count[ctx*CountW+:CountW]} + {1'b0, inflight};
 
-      assign outside[ctx] = (pc_reg[ctx][31:`DKD_ITCM_AW] != ItcmTag);
+      wire in_itcm = (pc_reg[ctx][31:`DKD_ITCM_AW] == ItcmTag);
+      wire in_cache = (pc_reg[ctx][31:`DKD_CACHE_AW] == CacheTag);
+
+      assign outside[ctx] = ~in_itcm & (~in_cache | ic_err[ctx]);
+      assign cached[ctx] = in_cache & ~ic_err[ctx];
       assign bank[ctx] = pc_reg[ctx][4];
       assign seq_addr[ctx*PktAw+:PktAw] = pc_reg[ctx][31:4] + 1'b1;
-      assign can_fetch[ctx] = ctx_fetch_en[ctx] & ~fault_stop_reg[ctx] & (used < {1'b0, BufFull});
+      assign can_fetch[ctx] = ctx_fetch_en[ctx] & ~fault_stop_reg[ctx] & ~ic_wait[ctx] & (used < {1'b0, BufFull});
       assign fix[ctx] = (p_pb_fix & (p_pb_ctx == ctx)) | (s_pb_fix & (s_pb_ctx == ctx));
     end
   endgenerate
 
-  // port p serves the primary alone
-  wire    [`DKD_CTX_W-1:0] p_ctx = primary_ctx;
-  wire                     p_fire = primary_valid & can_fetch[p_ctx];
-  wire                     p_itcm = p_fire & ~outside[p_ctx];
+  // port p serves the primary alone. a fill that writes the i-cache holds off both ports' lookups
+  wire [`DKD_CTX_W-1:0] p_ctx = primary_ctx;
+  wire p_fire = primary_valid & can_fetch[p_ctx] & ~(cached[p_ctx] & ic_fill_write);
+  wire p_itcm = p_fire & ~outside[p_ctx] & ~cached[p_ctx];
+  wire p_cache = p_fire & cached[p_ctx];
+  wire cache_taken = p_cache | ic_fill_write;
 
   // port s, round robin over the others, a freshly redirected context first.
   // the first fetch after a redirect does not yield its bank to a waiting dma,
   // so an interrupt handler on a secondary is not held up by dma traffic
-  reg     [         C-1:0] s_cand;
-  reg     [         C-1:0] s_pick;
-  reg                      s_fire;
-  reg     [`DKD_CTX_W-1:0] s_ctx;
-  reg     [`DKD_CTX_W-1:0] s_index;
-  integer                  cand;
-  integer                  offset;
+  reg [C-1:0] s_cand;
+  reg [C-1:0] s_pick;
+  reg s_fire;
+  reg [`DKD_CTX_W-1:0] s_ctx;
+  reg [`DKD_CTX_W-1:0] s_index;
+  integer cand;
+  integer offset;
 
   always @(*) begin
     for (cand = 0; cand < C; cand = cand + 1) begin
       s_cand[cand] = can_fetch[cand] & ~(primary_valid & (p_ctx == cand[`DKD_CTX_W-1:0])) &
-          (outside[cand] | ((~p_itcm | (bank[cand] != bank[p_ctx])) & (~s_yield[bank[cand]] | fresh_reg[cand])));
+          (outside[cand] | (cached[cand] & ~cache_taken) |
+           (~cached[cand] & (~p_itcm | (bank[cand] != bank[p_ctx])) & (~s_yield[bank[cand]] | fresh_reg[cand])));
     end
     s_pick = (|(s_cand & fresh_reg)) ? (s_cand & fresh_reg) : s_cand;
     s_fire = 1'b0;
@@ -190,7 +222,25 @@ module dkd_fetch (
     end
   end
 
-  wire s_itcm = s_fire & ~outside[s_ctx];
+  wire s_itcm = s_fire & ~outside[s_ctx] & ~cached[s_ctx];
+  wire s_cache = s_fire & cached[s_ctx];
+
+  // f2 data source of each port
+  reg  p_f2_cache_reg;
+  reg  s_f2_cache_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p_f2_cache_reg <= 1'b0;
+      s_f2_cache_reg <= 1'b0;
+    end else begin
+      p_f2_cache_reg <= p_cache;
+      s_f2_cache_reg <= s_cache;
+    end
+  end
+
+  assign p_rdata = p_f2_cache_reg ? ic_rdata : p_itcm_rdata;
+  assign s_rdata = s_f2_cache_reg ? ic_rdata : s_itcm_rdata;
 
   // per-context fetch state update
   generate
@@ -279,11 +329,11 @@ module dkd_fetch (
       .rst_n          (rst_n),
       .p_req          (p_itcm),
       .p_addr         (pc_reg[p_ctx][`DKD_ITCM_AW-1:4]),
-      .p_rdata        (p_rdata),
+      .p_rdata        (p_itcm_rdata),
       .s_req          (s_itcm),
       .s_addr         (pc_reg[s_ctx][`DKD_ITCM_AW-1:4]),
       .s_gnt          (s_gnt),
-      .s_rdata        (s_rdata),
+      .s_rdata        (s_itcm_rdata),
       .s_yield        (s_yield),
       .itcm_dma_req   (itcm_dma_req),
       .itcm_dma_gnt   (itcm_dma_gnt),
@@ -293,6 +343,43 @@ module dkd_fetch (
       .itcm_dma_wstrb (itcm_dma_wstrb),
       .itcm_dma_rvalid(itcm_dma_rvalid),
       .itcm_dma_rdata (itcm_dma_rdata)
+  );
+
+  // i-cache, one lookup per cycle and at most one miss
+  wire [C-1:0] ic_err_taken;
+
+  generate
+    for (ctx = 0; ctx < C; ctx = ctx + 1) begin : g_err
+      assign ic_err_taken[ctx] = ic_err[ctx] & ((p_fire & (p_ctx == ctx)) | (s_fire & (s_ctx == ctx)));
+    end
+  endgenerate
+
+  dkd_icache u_icache (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lk_valid       (p_cache | s_cache),
+      .lk_addr        (p_cache ? pc_reg[p_ctx][31:4] : pc_reg[s_ctx][31:4]),
+      .fill_write     (ic_fill_write),
+      .f2_hit         (ic_hit),
+      .f2_rdata       (ic_rdata),
+      .miss_valid     (p_pb_miss | s_pb_miss),
+      .miss_ctx       (p_pb_miss ? p_pb_ctx : s_pb_ctx),
+      .miss_line      (p_pb_miss ? p_pb_fix_pc[31:6] : s_pb_fix_pc[31:6]),
+      .ctx_kill       (fe_redirect_valid),
+      .err_taken      (ic_err_taken),
+      .ctx_wait       (ic_wait),
+      .ctx_err        (ic_err),
+      .inval          (ic_inval),
+      .ic_rd_valid    (ic_rd_valid),
+      .ic_rd_ready    (ic_rd_ready),
+      .ic_rd_slot     (ic_rd_slot),
+      .ic_rd_addr     (ic_rd_addr),
+      .line_beat_valid(line_beat_valid),
+      .line_beat_id   (line_beat_id),
+      .line_beat_index(line_beat_index),
+      .line_beat_data (line_beat_data),
+      .line_beat_err  (line_beat_err),
+      .line_beat_last (line_beat_last)
   );
 
   // fetch ports
@@ -320,6 +407,7 @@ module dkd_fetch (
       .f1_ras_pop      (p_ras_pop),
       .f1_ras_push_addr(p_ras_push_addr),
       .f2_rdata        (p_rdata),
+      .f2_miss         (p_f2_cache_reg & ~ic_hit),
       .kill_young      (kill_young),
       .kill_all        (fe_redirect_valid),
       .upd_valid       (bp_upd_valid & ~upd_half),
@@ -335,6 +423,7 @@ module dkd_fetch (
       .pb_busy         (p_pb_busy),
       .pb_ctx          (p_pb_ctx),
       .pb_push         (p_pb_push),
+      .pb_miss         (p_pb_miss),
       .pb_record       (p_pb_record),
       .pb_fix          (p_pb_fix),
       .pb_fix_pc       (p_pb_fix_pc),
@@ -366,6 +455,7 @@ module dkd_fetch (
       .f1_ras_pop      (s_ras_pop),
       .f1_ras_push_addr(s_ras_push_addr),
       .f2_rdata        (s_rdata),
+      .f2_miss         (s_f2_cache_reg & ~ic_hit),
       .kill_young      (kill_young),
       .kill_all        (fe_redirect_valid),
       .upd_valid       (bp_upd_valid & upd_half),
@@ -381,6 +471,7 @@ module dkd_fetch (
       .pb_busy         (s_pb_busy),
       .pb_ctx          (s_pb_ctx),
       .pb_push         (s_pb_push),
+      .pb_miss         (s_pb_miss),
       .pb_record       (s_pb_record),
       .pb_fix          (s_pb_fix),
       .pb_fix_pc       (s_pb_fix_pc),

@@ -29,8 +29,9 @@ module dkd_fetch_port #(
     output wire                  f1_ras_pop,
     output wire [    PKT_AW-1:0] f1_ras_push_addr,
 
-    // f2 data from the i-tcm
+    // f2 data from the i-tcm or the i-cache, and an i-cache miss
     input wire [4*33-1:0] f2_rdata,
+    input wire            f2_miss,
 
     // kills per context
     input wire [`DKD_NCTX-1:0] kill_young,
@@ -52,8 +53,9 @@ module dkd_fetch_port #(
     output wire                  pb_busy,
     output wire [`DKD_CTX_W-1:0] pb_ctx,
 
-    // pb write and prediction drop
+    // pb write, and a prediction drop or miss that refetches
     output wire              pb_push,
+    output wire              pb_miss,
     output wire [ REC_W-1:0] pb_record,
     output wire              pb_fix,
     output wire [      31:0] pb_fix_pc,
@@ -180,6 +182,7 @@ module dkd_fetch_port #(
   reg [S*`DKD_XLEN-1:0] pb_insn_reg;
   reg [S-1:0] pb_insn_valid_reg;
   reg pb_slot3_jump_reg;
+  reg pb_miss_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -200,6 +203,7 @@ module dkd_fetch_port #(
       pb_insn_reg <= f2_insn;
       pb_insn_valid_reg <= f2_insn_valid;
       pb_slot3_jump_reg <= f2_slot3_jump;
+      pb_miss_reg <= f2_miss;
     end
   end
 
@@ -220,17 +224,18 @@ module dkd_fetch_port #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // drop a taken prediction for a packet without a jump in position 3 and refetch the next packet,
-  // because only branch operations check their prediction later
+  // because only branch operations check their prediction later. a missed packet is fetched again
   wire [PKT_AW-1:0] pb_seq_addr = pb_addr_reg + 1'b1;
   wire pb_live = pb_valid_reg & ~kill_all[pb_ctx_reg];
   wire drop = pb_taken_reg & ~pb_slot3_jump_reg;
   wire pb_taken = pb_taken_reg & ~drop;
   wire [PKT_AW-1:0] pb_pred_addr = drop ? pb_seq_addr : pb_pred_addr_reg;
 
-  assign pb_push = pb_live;
+  assign pb_push = pb_live & ~pb_miss_reg;
+  assign pb_miss = pb_live & pb_miss_reg;
   assign pb_record = {pb_info_reg, pb_pred_addr, 4'd0, pb_taken, pb_uop, pb_pc};
-  assign pb_fix = pb_live & drop;
-  assign pb_fix_pc = {pb_seq_addr, 4'd0};
+  assign pb_fix = pb_live & (drop | pb_miss_reg);
+  assign pb_fix_pc = pb_miss_reg ? pb_pc : {pb_seq_addr, 4'd0};
   assign pb_fix_hist = pb_info_reg[InfoHistLsb+:HIST_W];
   assign pb_fix_ptr = pb_info_reg[InfoPtrLsb+:PTR_W];
 

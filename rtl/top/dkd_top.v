@@ -209,6 +209,19 @@ module dkd_top (
   wire [                                3:0] itcm_dma_wstrb;
   wire                                       itcm_dma_rvalid;
   wire [                               31:0] itcm_dma_rdata;
+
+  // cache line reads
+  wire                                       ic_inval;
+  wire                                       ic_rd_valid;
+  wire                                       ic_rd_ready;
+  wire                                       ic_rd_slot;
+  wire [                               31:0] ic_rd_addr;
+  wire                                       line_beat_valid;
+  wire [                                2:0] line_beat_id;
+  wire [                                1:0] line_beat_index;
+  wire [                              127:0] line_beat_data;
+  wire                                       line_beat_err;
+  wire                                       line_beat_last;
   wire                                       dtcm_dma_req;
   wire                                       dtcm_dma_gnt;
   wire                                       dtcm_dma_we;
@@ -292,7 +305,18 @@ module dkd_top (
       .itcm_dma_wdata    (itcm_dma_wdata),
       .itcm_dma_wstrb    (itcm_dma_wstrb),
       .itcm_dma_rvalid   (itcm_dma_rvalid),
-      .itcm_dma_rdata    (itcm_dma_rdata)
+      .itcm_dma_rdata    (itcm_dma_rdata),
+      .ic_inval          (ic_inval),
+      .ic_rd_valid       (ic_rd_valid),
+      .ic_rd_ready       (ic_rd_ready),
+      .ic_rd_slot        (ic_rd_slot),
+      .ic_rd_addr        (ic_rd_addr),
+      .line_beat_valid   (line_beat_valid),
+      .line_beat_id      (line_beat_id),
+      .line_beat_index   (line_beat_index),
+      .line_beat_data    (line_beat_data),
+      .line_beat_err     (line_beat_err),
+      .line_beat_last    (line_beat_last)
   );
 
   dkd_merge u_merge (
@@ -419,7 +443,8 @@ module dkd_top (
       .csr_primary_wdata(csr_primary_wdata),
       .ctx_tid          (ctx_tid),
       .cnt_retire_pkt   (cnt_retire_pkt),
-      .cnt_retire_ops   (cnt_retire_ops)
+      .cnt_retire_ops   (cnt_retire_ops),
+      .ic_inval         (ic_inval)
   );
 
   dkd_lsu u_lsu (
@@ -582,7 +607,7 @@ module dkd_top (
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // the cache ports stay idle until the caches are connected
+  // the d-cache ports stay idle until the d-cache is connected
   dkd_axi_master u_axi_master (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -606,20 +631,20 @@ module dkd_top (
       .dwr_valid       (dwr_valid),
       .dwr_ctx         (dwr_ctx),
       .dwr_err         (dwr_err),
-      .ic_rd_valid     (1'b0),
-      .ic_rd_ready     (),
-      .ic_rd_slot      (1'b0),
-      .ic_rd_addr      (32'd0),
+      .ic_rd_valid     (ic_rd_valid),
+      .ic_rd_ready     (ic_rd_ready),
+      .ic_rd_slot      (ic_rd_slot),
+      .ic_rd_addr      (ic_rd_addr),
       .dc_rd_valid     (1'b0),
       .dc_rd_ready     (),
       .dc_rd_mshr      (2'd0),
       .dc_rd_addr      (32'd0),
-      .line_beat_valid (),
-      .line_beat_id    (),
-      .line_beat_index (),
-      .line_beat_data  (),
-      .line_beat_err   (),
-      .line_beat_last  (),
+      .line_beat_valid (line_beat_valid),
+      .line_beat_id    (line_beat_id),
+      .line_beat_index (line_beat_index),
+      .line_beat_data  (line_beat_data),
+      .line_beat_err   (line_beat_err),
+      .line_beat_last  (line_beat_last),
       .dc_wb_valid     (1'b0),
       .dc_wb_ready     (),
       .dc_wb_tag       (2'd0),

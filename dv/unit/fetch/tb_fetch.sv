@@ -106,7 +106,18 @@ module tb_fetch;
       .itcm_dma_wdata    (itcm_dma_wdata),
       .itcm_dma_wstrb    (itcm_dma_wstrb),
       .itcm_dma_rvalid   (itcm_dma_rvalid),
-      .itcm_dma_rdata    (itcm_dma_rdata)
+      .itcm_dma_rdata    (itcm_dma_rdata),
+      .ic_inval          (1'b0),
+      .ic_rd_valid       (),
+      .ic_rd_ready       (1'b0),
+      .ic_rd_slot        (),
+      .ic_rd_addr        (),
+      .line_beat_valid   (1'b0),
+      .line_beat_id      (3'd0),
+      .line_beat_index   (2'd0),
+      .line_beat_data    (128'd0),
+      .line_beat_err     (1'b0),
+      .line_beat_last    (1'b0)
   );
 
   // memory image and program model, written by the testbench only

@@ -15,7 +15,7 @@ set in the custom opcode space.
    |                                                                    |
    |  +-----------+   +-----------+   +-----------------------------+   |
    |  | dkd_fetch |-->| dkd_merge |-->| dkd_pipe                    |   |
-   |  |  I-TCM    |   |  MG stage |   |  RD  EX1  EX2  WB           |   |
+   |  |  I-TCM, I$|   |  MG stage |   |  RD  EX1  EX2  WB           |   |
    |  |  ports P,S|   |  scorebd  |   |  regbanks x4, accbanks x4   |   |
    |  |  bpred x2 |   |  aging arb|   |  ALU x2, MAC, DIV, BRU      |   |
    |  |  pktbuf x4|   +-----------+   |  CSRs, commit, traps        |   |
@@ -47,6 +47,9 @@ set in the custom opcode space.
   two-cycle MAC and D-TCM load use, and back-to-back accumulation.
 - 64 KB I-TCM with two fetch ports, split gshare and BTB predictor in flops,
   and per-context return stacks.
+- 32 KB two-way I-cache with 64-byte lines over the cacheable region, two
+  fills outstanding, a miss that stalls only the contexts waiting for its
+  line, and invalidation by IINVALALL and FENCE.I.
 - 128 KB D-TCM in four banks with the primary first, per-context four-entry
   store buffers with forwarding, LR/SC, and read-modify-write that loses no
   concurrent DMA write.
@@ -54,8 +57,9 @@ set in the custom opcode space.
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
   controller, WFI, and halt and resume over APB.
-- AXI4 128-bit master for device accesses, AXI4 64-bit slave into both TCMs,
-  APB system registers and cycle, issue, retire and stall counters.
+- AXI4 128-bit master with eight reads outstanding on distinct IDs for cache
+  lines and device accesses, AXI4 64-bit slave into both TCMs, APB system
+  registers and cycle, issue, retire and stall counters.
 
 The specification is in `doc/`: the design (`doc/design.rst`), the
 instruction set (`doc/isa.rst`), the ports and registers (`doc/interface.rst`)
@@ -124,9 +128,10 @@ found by a test, a proof or by reading.
   local interrupt are not built. The thread operations raise an
   illegal-instruction trap, so review cases R7, R8 and R18 and the corner case
   of an exit while a joiner sleeps and the ready queue is full are not covered.
-- The I-cache, the D-cache and its MSHRs are not built. The cacheable region
-  faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
-  unused.
+- The D-cache and its MSHRs are not built. Loads and stores to the cacheable
+  region fault, the D-cache maintenance operations do nothing, read IDs 0 to 3
+  and write IDs 4 to 7 are unused, and the master's write-back path is tested
+  only by its unit testbench.
 - The MPU is not built, and its CSRs are illegal.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
