@@ -13,11 +13,15 @@ export SDC_FILE = $(DKD_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 0
+# Modules above the platform's keep size are mapped one by one, which brings the
+# full top through ABC in a fraction of the flat run time. The netlist keeps
+# every cell and macro, only the module boundaries stay.
+export SYNTH_HIERARCHICAL = 1
 
 # macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+DKD_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(DKD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DKD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
