@@ -71,6 +71,41 @@ module dkd_intc (
     end
   endfunction
 
+  // Within a group the highest priority is found one bit at a time from the top,
+  // dropping every source that lacks a bit the others have. This takes less
+  // logic than a tree of comparisons and gives the same winner.
+  function automatic [CandW-1:0] group_winner;
+    input [GroupSize*PrioW-1:0] prio;
+    input [2:0] group;
+    reg [GroupSize-1:0] alive;
+    reg [PrioW-1:0] best;
+    reg [2:0] first;
+    reg found;
+    integer bit_index;
+    integer k;
+    begin
+      alive = {GroupSize{1'b1}};
+      best  = {PrioW{1'b0}};
+      for (bit_index = PrioW - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        for (k = 0; k < GroupSize; k = k + 1) begin
+          best[bit_index] = best[bit_index] | (alive[k] & prio[k*PrioW+bit_index]);
+        end
+        for (k = 0; k < GroupSize; k = k + 1) begin
+          alive[k] = alive[k] & (prio[k*PrioW+bit_index] | ~best[bit_index]);
+        end
+      end
+      first = 3'd0;
+      found = 1'b0;
+      for (k = 0; k < GroupSize; k = k + 1) begin
+        if (!found && alive[k]) begin
+          first = k[2:0];
+          found = 1'b1;
+        end
+      end
+      group_winner = (best != {PrioW{1'b0}}) ? {best, group, first} : {CandW{1'b0}};
+    end
+  endfunction
+
   function automatic [CandW-1:0] best_of_group;
     input [GroupSize*CandW-1:0] cand;
     reg [CandW-1:0] level1[0:3];
@@ -119,9 +154,9 @@ module dkd_intc (
   // last two cycles is masked here rather than presented again from stale state
   wire [NumSrc-1:0] recent_clear = clear_d1_reg | clear_d2_reg;
   wire [NumSrc-1:0] ack_clear;
+  wire [NumCtx*NumSrc-1:0] src_onehot;
 
   genvar c;
-  genvar n;
   generate
     for (c = 0; c < NumCtx; c = c + 1) begin : g_out
       wire [PrioW-1:0] prio = win_reg[c*CandW+SrcW+:PrioW];
@@ -129,22 +164,30 @@ module dkd_intc (
       wire [PrioW-1:0] level = ctx_level[c*PrioW+:PrioW];
 
       assign win_valid[c] = (prio != {PrioW{1'b0}});
-      assign win_stale[c] = recent_clear[src];
+      assign src_onehot[c*NumSrc+:NumSrc] = {{(NumSrc - 1) {1'b0}}, 1'b1} << src;
+      assign win_stale[c] = |(recent_clear & src_onehot[c*NumSrc+:NumSrc]);
       assign irq_req[c] = win_valid[c] & ~win_stale[c] & (prio > level) & ctx_irq_en[c];
       assign irq_code[c*CodeW+:CodeW] = CodeBase + {1'b0, src};
       assign irq_prio[c*PrioW+:PrioW] = prio;
       assign irq_pending_any[c] = any_reg[c] | loc_pending[c];
     end
 
-    // the acknowledged source is the one presented in the same cycle
-    for (n = 0; n < NumSrc; n = n + 1) begin : g_ack
-      wire [NumCtx-1:0] hit;
-      for (c = 0; c < NumCtx; c = c + 1) begin : g_ctx
-        assign hit[c] = irq_ack[c] & win_valid[c] & ~win_stale[c] & (win_reg[c*CandW+:SrcW] == n);
-      end
-      assign ack_clear[n] = |hit;
-    end
   endgenerate
+
+  // the acknowledged source is the one presented in the same cycle
+  reg [NumSrc-1:0] ack_clear_any;
+  integer ack_ctx;
+
+  always @* begin
+    ack_clear_any = {NumSrc{1'b0}};
+    for (ack_ctx = 0; ack_ctx < NumCtx; ack_ctx = ack_ctx + 1) begin
+      if (irq_ack[ack_ctx] & win_valid[ack_ctx] & ~win_stale[ack_ctx]) begin
+        ack_clear_any = ack_clear_any | src_onehot[ack_ctx*NumSrc+:NumSrc];
+      end
+    end
+  end
+
+  assign ack_clear = ack_clear_any;
 
   wire [NumSrc-1:0] clear_now = (ack_clear | w1c_mask) & cfg_edge_reg;
 
@@ -191,7 +234,7 @@ module dkd_intc (
   // stage 1, eligibility and groups of eight
   reg     [NumCtx*NumGroup*CandW-1:0] group_best_next;
   reg     [               NumCtx-1:0] any_next;
-  reg     [      GroupSize*CandW-1:0] group_cand;
+  reg     [      GroupSize*PrioW-1:0] group_prio;
   reg     [                PrioW-1:0] src_prio;
   reg     [                 CtxW-1:0] src_target;
   reg                                 eligible;
@@ -199,21 +242,32 @@ module dkd_intc (
   integer                             gi;
   integer                             si;
 
+  // a source is compared once, against the threshold of its own target
+  reg     [               NumSrc-1:0] src_eligible;
+  integer                             ei;
+
+  always @* begin
+    for (ei = 0; ei < NumSrc; ei = ei + 1) begin
+      src_target = cfg_target_reg[ei*CtxW+:CtxW];
+      src_eligible[ei] = pend[ei] & cfg_en_reg[ei]
+          & (cfg_prio_reg[ei*PrioW+:PrioW] > thresh_reg[src_target*PrioW+:PrioW]);
+    end
+  end
+
   always @* begin
     any_next = {NumCtx{1'b0}};
     group_best_next = {NumCtx * NumGroup * CandW{1'b0}};
-    group_cand = {GroupSize * CandW{1'b0}};
+    group_prio = {GroupSize * PrioW{1'b0}};
     for (ci = 0; ci < NumCtx; ci = ci + 1) begin
       for (gi = 0; gi < NumGroup; gi = gi + 1) begin
         for (si = 0; si < GroupSize; si = si + 1) begin
           src_prio = cfg_prio_reg[(gi*GroupSize+si)*PrioW+:PrioW];
-          src_target = cfg_target_reg[(gi*GroupSize+si)*CtxW+:CtxW];
-          eligible = pend[gi*GroupSize+si] & cfg_en_reg[gi*GroupSize+si] & ({30'd0, src_target} == ci)
-                   & (src_prio > thresh_reg[ci*PrioW+:PrioW]);
-          group_cand[si*CandW+:CandW] = eligible ? {src_prio, gi[2:0], si[2:0]} : {CandW{1'b0}};
+          eligible = src_eligible[gi*GroupSize+si]
+                   & (cfg_target_reg[(gi*GroupSize+si)*CtxW+:CtxW] == ci[CtxW-1:0]);
+          group_prio[si*PrioW+:PrioW] = eligible ? src_prio : {PrioW{1'b0}};
           any_next[ci] = any_next[ci] | eligible;
         end
-        group_best_next[(ci*NumGroup+gi)*CandW+:CandW] = best_of_group(group_cand);
+        group_best_next[(ci*NumGroup+gi)*CandW+:CandW] = group_winner(group_prio, gi[2:0]);
       end
     end
   end
