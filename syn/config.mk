@@ -17,6 +17,9 @@ export SYNTH_ARGS = -noabc
 # full top through ABC in a fraction of the flat run time. The netlist keeps
 # every cell and macro, only the module boundaries stay.
 export SYNTH_HIERARCHICAL = 1
+# One mapping pass instead of the five of the speed script, because a full top
+# run with the speed script did not get through ABC in a working session.
+export ABC_AREA = 1
 
 # macros
 DKD_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_128x64
