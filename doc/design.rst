@@ -231,7 +231,9 @@ Write ports             A late divide result of context c uses only bank c.
 ======================= ==================================================================
 
 A primary that reads devices or system registers depends on the bus, and its
-timing is then only as stable as the bus.
+timing is then only as stable as the bus. Its device read can also wait behind
+a secondary read that is already presented on the read address channel, as
+the interface description says.
 
 Load/store
 ----------
@@ -245,7 +247,7 @@ sub-word write, from a store or from DMA, is a read-modify-write. When a
 higher-priority access takes the bank between the read and the write, the
 read-modify-write keeps its read word and writes in the next cycle the bank is
 free to it. It starts again from its read only if another writer wrote the same
-word in between. The order on a bank and the turns between DMA, secondary
+word in between, and DMA can make it start again only once. The order on a bank and the turns between DMA, secondary
 loads and secondary drains are given with the AXI slave in the interface
 description. The rules of the D-TCM pipeline are model-checked, as the load/store
 pipeline model description says.
@@ -266,7 +268,9 @@ store buffer.
 
 LR.W sets a reservation of its context on a 16-byte granule. A drain of
 another context or a DMA write to that granule clears it, as does every SC.W of
-the context. SC.W runs from WB when its packet is the oldest of the context,
+the context. The reservation is tracked from the bank read of LR.W but takes
+effect only when its packet commits, so an LR.W flushed by an interrupt or a
+halt leaves the context's earlier reservation as it was. SC.W runs from WB when its packet is the oldest of the context,
 waits for an empty store buffer, and then checks and writes in one bank
 access.
 

@@ -65,7 +65,11 @@ ID   Use
 0    writes: device writes of every context, in order
 ==== ============================================================
 
-The primary's device read has the first claim on the read address channel.
+The primary's device read has the first claim on the read address channel,
+with one exception. A secondary read that has already been presented must stay
+valid until it is accepted, so the primary's read waits one cycle while a
+secondary read is handed to the master, and waits on ``arvalid`` until
+``arready`` accepts a secondary read already presented there.
 Up to four device reads and four device writes are outstanding. A read
 response of SLVERR or DECERR gives the load a precise load-access-fault trap
 (cause 5). A write response of SLVERR or DECERR sets the context's bit in
@@ -98,7 +102,12 @@ first, and never wait for DMA or a secondary. DMA comes next when its turn bit
 is set or no secondary wants the bank, and the turn passes to the loser
 whenever DMA and a secondary compete, so in the cycles the primary leaves free
 DMA loses at most once in a row. Secondary drains and secondary loads take
-turns in the same way among themselves, round-robin over the contexts. A
+turns in the same way among themselves, round-robin over the contexts.
+A secondary read-modify-write whose word DMA has written between its read and
+its write starts again from its read. Once restarted, its write goes ahead of
+a DMA access to the same word, after the primary's accesses. DMA therefore
+restarts a secondary read-modify-write at most once, and a DMA access loses at
+most twice in a row in the cycles the primary leaves free. A
 secondary load that loses its bank is retried from WB. In the I-TCM DMA takes a bank in a cycle in
 which neither fetch port uses it. A primary that fetches from one I-TCM bank
 in every cycle, as a loop of a single packet does, holds off DMA to that bank

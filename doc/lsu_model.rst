@@ -99,9 +99,10 @@ Decisions
   The RTL needs at least two more cycles, so the model allows more
   interleavings than the RTL has.
 * The reservation is taken at the LR's bank read, also when the LR is flushed
-  afterwards, as the RTL does. The ghost reservation follows the same rule, so
-  the check covers clearing by other writers and not the pairing of SC with a
-  committed LR.
+  afterwards. The RTL keeps it pending until the LR's packet commits and drops
+  it on a flush, which the model leaves out. The ghost reservation follows the
+  model's rule, so the check covers clearing by other writers and not the
+  pairing of SC with a committed LR.
 * Load data is compared at the bank read or forwarding point, which is where
   the RTL fixes the value.
 
@@ -118,9 +119,9 @@ Left out
   under five minutes, so the progress check shows the local bound of every
   turn and not freedom from starvation over any length of traffic. Forwarding
   between two buffered stores needs three secondary operations and is covered
-  by pipe_fwd only, without the primary or DMA. A DMA
-  stream that keeps writing the word of a secondary read-modify-write makes
-  that drain restart each time and is not bounded by the RTL.
+  by pipe_fwd only, without the primary or DMA.
+* The rule that a read-modify-write restarted once by DMA writes ahead of DMA.
+  The D-TCM unit testbench and an assertion of its checker cover it.
 
 Counterexamples
 ---------------

@@ -18,6 +18,7 @@ module dkd_dtcm_chk #(
     input logic [CTX*WORD_W-1:0] wr_addr,
     input logic [       CTX-1:0] wr_granted,
     input logic [       CTX-1:0] wr_done,
+    input logic [       CTX-1:0] wr_held,
     input logic                  dtcm_dma_req,
     input logic                  dtcm_dma_gnt,
     input logic                  dtcm_dma_we,
@@ -51,14 +52,28 @@ module dkd_dtcm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       primary_valid && wr_valid[primary_ctx] && !pd_blocked |-> wr_granted[primary_ctx]);
 
-  // dma loses a bank to the secondaries at most once in a row
+  // dma loses a bank to the secondaries at most once in a row, and once more
+  // to the write of a restarted read-modify-write of its word
   wire [1:0] dma_bank = dtcm_dma_addr[1:0];
   wire dma_primary_busy = (ld_valid && ld_primary && ld_bank == dma_bank) ||
                           (rl_valid && rl_primary && rl_bank == dma_bank) ||
                           (primary_valid && wr_valid[primary_ctx] && pd_bank == dma_bank);
   wire dma_lost = dtcm_dma_req && !grant_dma[dma_bank] && !dma_primary_busy;
   a_dma_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_lost |=> !dma_lost);
+  assert property (@(posedge clk) disable iff (!rst_n) dma_lost ##1 dma_lost |=> !dma_lost);
+
+  // dma restarts a secondary read-modify-write at most once
+  wire dma_write = dtcm_dma_gnt && dtcm_dma_we;
+  for (genvar c = 0; c < CTX; c++) begin : g_restart
+    logic [1:0] restarts;
+    wire restart_now = wr_held[c] && dma_write && (dtcm_dma_addr == wr_addr[c*WORD_W+:WORD_W]);
+    always_ff @(posedge clk) begin
+      if (!rst_n || !wr_valid[c] || wr_done[c]) restarts <= 2'd0;
+      else if (restart_now && restarts != 2'd3) restarts <= restarts + 2'd1;
+    end
+    a_dma_restart_once :
+    assert property (@(posedge clk) disable iff (!rst_n) restarts <= 2'd1);
+  end
 
   // completions only for live requests
   a_done_valid :
@@ -112,6 +127,7 @@ bind dkd_dtcm dkd_dtcm_chk #(
     .wr_addr(wr_addr),
     .wr_granted(wr_granted),
     .wr_done(wr_done),
+    .wr_held(wr_have_reg | wr_rdpend_reg),
     .dtcm_dma_req(dtcm_dma_req),
     .dtcm_dma_gnt(dtcm_dma_gnt),
     .dtcm_dma_we(dtcm_dma_we),

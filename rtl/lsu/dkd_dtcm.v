@@ -126,6 +126,7 @@ module dkd_dtcm (
   // read-modify-write state of each drain and of dma
   reg [Ctx-1:0] wr_have_reg;
   reg [Ctx-1:0] wr_rdpend_reg;
+  reg [Ctx-1:0] wr_restart_reg;
   reg [Ctx*DataW-1:0] wr_word_reg;
   reg dma_have_reg;
   reg dma_rdpend_reg;
@@ -180,6 +181,7 @@ module dkd_dtcm (
   reg sec_req;
   reg sec_load_req;
   reg [Banks-1:0] drain_contend;
+  reg [Ctx-1:0] hold_wr_req;
   integer k;
 
   always @* begin
@@ -200,6 +202,12 @@ module dkd_dtcm (
       // the primary's requests win first, so sec_req counts only secondaries
       sec_load_req = bank_rl_req | bank_ld_req;
       sec_req = sec_load_req | (sec_wr_req != {Ctx{1'b0}});
+      // a drain that dma already restarted once writes ahead of a dma write to
+      // its word, so a dma stream to one word cannot restart it again
+      for (c = 0; c < Ctx; c = c + 1) begin
+        hold_wr_req[c] = sec_wr_req[c] & wr_restart_reg[c] & (wr_have_reg[c] | wr_rdpend_reg[c]) &
+            bank_dma_req & dtcm_dma_we & (dma_index == wr_index[c*IndexW+:IndexW]);
+      end
 
       if (bank_ld_req && ld_primary) begin
         grant_ld[k] = 1'b1;
@@ -207,6 +215,9 @@ module dkd_dtcm (
         grant_rl[k] = 1'b1;
       end else if ((bank_wr_req & primary_mask) != {Ctx{1'b0}}) begin
         grant_wr[k*Ctx+:Ctx] = bank_wr_req & primary_mask;
+      end else if (hold_wr_req != {Ctx{1'b0}}) begin
+        grant_wr[k*Ctx+:Ctx] = round_robin(hold_wr_req, rr_ptr_reg[k*CtxW+:CtxW]);
+        contend[k] = 1'b1;
       end else if (bank_dma_req && (dma_turn_reg[k] || !sec_req)) begin
         grant_dma[k] = 1'b1;
         contend[k]   = sec_req;
@@ -260,6 +271,7 @@ module dkd_dtcm (
   // grants back to the requesters
   reg [Ctx-1:0] wr_granted;
   reg [Ctx-1:0] wr_clobber;
+  reg [Ctx-1:0] wr_dma_clobber;
   reg dma_clobber;
 
   always @* begin
@@ -268,6 +280,7 @@ module dkd_dtcm (
       wr_done[c] = wr_granted[c] & wr_write_phase[c];
       wr_clobber[c] = ram_we[wr_bank[c*BankW+:BankW]] &
           (ram_addr[wr_bank[c*BankW+:BankW]*IndexW+:IndexW] == wr_index[c*IndexW+:IndexW]);
+      wr_dma_clobber[c] = wr_clobber[c] & grant_dma[wr_bank[c*BankW+:BankW]];
     end
     dma_clobber = ram_we[dma_bank] & (ram_addr[dma_bank*IndexW+:IndexW] == dma_index);
   end
@@ -284,16 +297,21 @@ module dkd_dtcm (
     if (!rst_n) begin
       wr_have_reg <= {Ctx{1'b0}};
       wr_rdpend_reg <= {Ctx{1'b0}};
+      wr_restart_reg <= {Ctx{1'b0}};
       dma_have_reg <= 1'b0;
       dma_rdpend_reg <= 1'b0;
     end else begin
       for (c = 0; c < Ctx; c = c + 1) begin
         if (!wr_valid[c] || wr_done[c]) begin
-          wr_have_reg[c]   <= 1'b0;
-          wr_rdpend_reg[c] <= 1'b0;
+          wr_have_reg[c]    <= 1'b0;
+          wr_rdpend_reg[c]  <= 1'b0;
+          wr_restart_reg[c] <= 1'b0;
         end else begin
           wr_have_reg[c]   <= (wr_have_reg[c] | wr_rdpend_reg[c]) & ~wr_clobber[c];
           wr_rdpend_reg[c] <= wr_granted[c] & ~wr_write_phase[c];
+          if ((wr_have_reg[c] | wr_rdpend_reg[c]) & wr_dma_clobber[c]) begin
+            wr_restart_reg[c] <= 1'b1;
+          end
         end
       end
       if (!dtcm_dma_req || dtcm_dma_gnt) begin

@@ -349,6 +349,7 @@ module dkd_lsu (
   wire [Ctx-1:0] wait_sc_req;
   wire [Ctx-1:0] wait_resv_set;
   wire [Ctx-1:0] wait_resv_clear;
+  wire [Ctx*SeqW-1:0] wait_seq;
   wire [Ctx-1:0] wait_fault;
 
   wire [Ctx-1:0] rl_pick;
@@ -441,6 +442,7 @@ module dkd_lsu (
           .wdata        (wait_wdata[c*32+:32]),
           .resv_set     (wait_resv_set[c]),
           .resv_clear   (wait_resv_clear[c]),
+          .seq          (wait_seq[c*SeqW+:SeqW]),
           .done         (ls_wb_done[c]),
           .rdata        (ls_wb_rdata[c*32+:32]),
           .fault        (wait_fault[c]),
@@ -527,13 +529,23 @@ module dkd_lsu (
       .dtcm_dma_rdata (dtcm_dma_rdata)
   );
 
-  // reservations
+  // reservations. an lr keeps its read's reservation in a pending copy
+  // until its packet commits, so a flushed lr never leaves one behind
   reg [Ctx-1:0] resv_valid_reg;
   reg [Ctx*GranW-1:0] resv_gran_reg;
+  reg [Ctx-1:0] pend_valid_reg;
+  reg [Ctx-1:0] pend_ok_reg;
+  reg [Ctx*GranW-1:0] pend_gran_reg;
+  reg [Ctx*SeqW-1:0] pend_seq_reg;
   reg [Ctx-1:0] resv_set;
   reg [Ctx*GranW-1:0] resv_set_gran;
+  reg [Ctx*SeqW-1:0] resv_set_seq;
+  reg [Ctx-1:0] resv_set_kill;
+  reg [Ctx-1:0] pend_commit;
+  reg [Ctx-1:0] pend_kill;
   reg [Ctx-1:0] resv_hit_old;
   reg [Ctx-1:0] resv_hit_new;
+  reg [Ctx-1:0] resv_hit_pend;
   integer d;
 
   wire dma_write = dtcm_dma_gnt & dtcm_dma_we;
@@ -545,8 +557,15 @@ module dkd_lsu (
       resv_set[i] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) || wait_resv_set[i];
       resv_set_gran[i*GranW+:GranW] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) ? ex1_addr[TcmAw-1:4] :
                                                                           wait_addr[i*32+4+:GranW];
+      resv_set_seq[i*SeqW+:SeqW] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) ? ls_seq : wait_seq[i*SeqW+:SeqW];
+      resv_set_kill[i] = fl_kill_all[i] |
+          (fl_kill_young[i] & younger(resv_set_seq[i*SeqW+:SeqW], fl_seq[i*SeqW+:SeqW]));
+      pend_commit[i] = pend_valid_reg[i] & cm_valid[i] & (cm_seq[i*SeqW+:SeqW] == pend_seq_reg[i*SeqW+:SeqW]);
+      pend_kill[i] = fl_kill_all[i] |
+          (fl_kill_young[i] & younger(pend_seq_reg[i*SeqW+:SeqW], fl_seq[i*SeqW+:SeqW]));
       resv_hit_old[i] = dma_write && (dma_gran == resv_gran_reg[i*GranW+:GranW]);
       resv_hit_new[i] = dma_write && (dma_gran == resv_set_gran[i*GranW+:GranW]);
+      resv_hit_pend[i] = dma_write && (dma_gran == pend_gran_reg[i*GranW+:GranW]);
       for (d = 0; d < Ctx; d = d + 1) begin
         if (d != i && wr_done[d]) begin
           if (wr_addr[d*WordW+2+:GranW] == resv_gran_reg[i*GranW+:GranW]) begin
@@ -555,18 +574,49 @@ module dkd_lsu (
           if (wr_addr[d*WordW+2+:GranW] == resv_set_gran[i*GranW+:GranW]) begin
             resv_hit_new[i] = 1'b1;
           end
+          if (wr_addr[d*WordW+2+:GranW] == pend_gran_reg[i*GranW+:GranW]) begin
+            resv_hit_pend[i] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // pending lr, a commit wins over a kill in the same cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg <= {Ctx{1'b0}};
+    end else begin
+      for (i = 0; i < Ctx; i = i + 1) begin
+        if (resv_set[i] && !resv_set_kill[i]) begin
+          pend_valid_reg[i] <= 1'b1;
+        end else if (pend_commit[i] || pend_kill[i]) begin
+          pend_valid_reg[i] <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
+    for (i = 0; i < Ctx; i = i + 1) begin
+      if (resv_set[i]) begin
+        pend_ok_reg[i] <= ~resv_hit_new[i];
+        pend_gran_reg[i*GranW+:GranW] <= resv_set_gran[i*GranW+:GranW];
+        pend_seq_reg[i*SeqW+:SeqW] <= resv_set_seq[i*SeqW+:SeqW];
+      end else if (resv_hit_pend[i]) begin
+        pend_ok_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  // committed reservation
+  always @(posedge clk) begin
     if (!rst_n) begin
       resv_valid_reg <= {Ctx{1'b0}};
     end else begin
       for (i = 0; i < Ctx; i = i + 1) begin
-        if (resv_set[i]) begin
-          resv_valid_reg[i] <= ~resv_hit_new[i];
+        if (pend_commit[i]) begin
+          resv_valid_reg[i] <= pend_ok_reg[i] & ~resv_hit_pend[i];
         end else if (resv_hit_old[i] || wait_resv_clear[i]) begin
           resv_valid_reg[i] <= 1'b0;
         end
@@ -576,8 +626,8 @@ module dkd_lsu (
 
   always @(posedge clk) begin
     for (i = 0; i < Ctx; i = i + 1) begin
-      if (resv_set[i]) begin
-        resv_gran_reg[i*GranW+:GranW] <= resv_set_gran[i*GranW+:GranW];
+      if (pend_commit[i]) begin
+        resv_gran_reg[i*GranW+:GranW] <= pend_gran_reg[i*GranW+:GranW];
       end
     end
   end

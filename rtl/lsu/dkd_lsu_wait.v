@@ -47,12 +47,13 @@ module dkd_lsu_wait (
     input  wire sc_done,
 
     // record
-    output wire [`DKD_OP_W-1:0] op,
-    output wire [         31:0] addr,
-    output wire [          3:0] strb,
-    output wire [         31:0] wdata,
-    output wire                 resv_set,
-    output wire                 resv_clear,
+    output wire [ `DKD_OP_W-1:0] op,
+    output wire [          31:0] addr,
+    output wire [           3:0] strb,
+    output wire [          31:0] wdata,
+    output wire                  resv_set,
+    output wire                  resv_clear,
+    output wire [`DKD_SEQ_W-1:0] seq,
 
     // completion at wb
     output wire        done,
@@ -245,6 +246,7 @@ module dkd_lsu_wait (
   assign sc_req = (state_reg == StScWrite) & resv_ok;
   assign resv_set = (state_reg == StRetry) & rl_gnt & lr;
   assign resv_clear = clear_resv;
+  assign seq = seq_reg;
 
   assign done = (state_reg == StDone);
   assign rdata = rdata_reg;

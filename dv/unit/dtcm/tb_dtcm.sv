@@ -9,6 +9,7 @@ module tb_dtcm;
   localparam int HotWords = HotIndex * Banks;
   localparam int WaitLimit = 400;
   localparam int DrainTurnLimit = 60;
+  localparam int DmaStreamLimit = 12;
   localparam int WatchdogCycles = 400000;
 
   logic clk = 1'b0;
@@ -236,10 +237,11 @@ module tb_dtcm;
         dma_wait++;
         if (dma_wait > max_wait_limit) $fatal(1, "dma starved for %0d cycles", dma_wait);
       end
-      // a full-word dma access waits at most one cycle behind the secondaries
+      // a full-word dma access waits at most one cycle behind the secondaries,
+      // and one more behind a restarted read-modify-write of its word
       if (check_dma_turn && dma_req && !dma_gnt) begin
         dma_blocked++;
-        if (dma_blocked > 1) $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
+        if (dma_blocked > 2) $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
       end else begin
         dma_blocked = 0;
       end
@@ -485,6 +487,43 @@ module tb_dtcm;
     mode = ModeIdle;
   endtask
 
+  // dma writes one word in every cycle it can while a secondary drains a
+  // partial store to that word
+  task automatic dma_stream_round(bit primary_loads);
+    logic [WordW-1:0] a;
+    int unsigned span = 0;
+    a = hot_in_bank($urandom % Banks);
+    @(negedge clk);
+    mode = ModeDirected;
+    wr_active[2] = 1'b1;
+    wr_addr[2*WordW+:WordW] <= a;
+    wr_data[2*32+:32] <= $urandom;
+    wr_strb[2*4+:4] <= random_strb(0);
+    wr_valid <= 4'b0100;
+    wr_wait[2] = 0;
+    while (wr_active[2]) begin
+      if (!dma_active) begin
+        dma_active = 1'b1;
+        dma_we <= 1'b1;
+        dma_addr <= a;
+        dma_wdata <= $urandom;
+        dma_wstrb <= 4'hF;
+      end
+      dma_req <= 1'b1;
+      ld_valid <= primary_loads && (cycle % 3 == 0);
+      ld_primary <= 1'b1;
+      ld_addr <= a;
+      @(negedge clk);
+      wr_valid <= wr_active;
+      span++;
+      if (span > DmaStreamLimit)
+        $fatal(1, "drain under a dma stream to its word not done after %0d cycles", span);
+    end
+    ld_valid <= 1'b0;
+    dma_req  <= dma_active;
+    mode = ModeIdle;
+  endtask
+
   // reset in mid-traffic with the requests still asserted, then an access
   // in the first cycle after reset
   task automatic reset_phase(int unsigned cycles);
@@ -594,6 +633,13 @@ module tb_dtcm;
     wait_quiet();
     for (int n = 0; n < 10; n++) begin
       dma_turn_round(1);
+      wait_quiet();
+    end
+    sweep_check();
+
+    // a dma stream to the word of a secondary read-modify-write
+    for (int n = 0; n < 40; n++) begin
+      dma_stream_round(n % 2 == 1);
       wait_quiet();
     end
     sweep_check();

@@ -56,6 +56,9 @@ set in the custom opcode space.
   controller, WFI, and halt and resume over APB.
 - AXI4 128-bit master for device accesses, AXI4 64-bit slave into both TCMs,
   APB system registers and cycle, issue, retire and stall counters.
+- The primary's device reads have their own read ID and the first claim on the
+  read address channel. They can still wait behind a secondary read that is
+  already presented there, because that read must stay valid until accepted.
 
 The specification is in `doc/`: the design (`doc/design.rst`), the
 instruction set (`doc/isa.rst`), the ports and registers (`doc/interface.rst`)
@@ -146,10 +149,6 @@ found by a test, a proof or by reading.
 - A primary that runs a one-packet loop from the I-TCM holds off DMA to that
   bank for as long as it loops. This is specified, and software parks such a
   context in WFI.
-- DMA that keeps writing one D-TCM word makes a secondary read-modify-write of
-  that word restart without bound.
-- LR.W sets its reservation at its bank read even when its packet is flushed
-  later.
 - Local interrupts (bus error, scheduler) do not give their handler's first
   packet the highest secondary priority.
 - Traps and interrupts do not repair the predictor's global history and return
