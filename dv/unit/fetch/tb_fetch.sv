@@ -173,6 +173,56 @@ module tb_fetch;
     put_packet(Ctx3Func + 16, PK_RET);
   endfunction
 
+  // port s leaves an i-tcm bank only in the cycle after a dma access waited
+  // for it: a request at the dma port, or the write of a partial write, which
+  // is read and merged first and writes when no fetch port uses the bank
+  typedef enum int {
+    RmwIdle,
+    RmwMerge,
+    RmwWrite
+  } rmw_t;
+  rmw_t rmw_state = RmwIdle;
+  bit rmw_bank;
+  bit [1:0] dma_waited = '0;
+  int rmw_write_waits = 0;
+
+  function automatic bit itcm_bank_written(bit b);
+    if (b == 1'b0)
+      return u_fetch.u_itcm.g_bank[0].g_lane[0].u_ram.we | u_fetch.u_itcm.g_bank[0].g_lane[1].u_ram.we |
+             u_fetch.u_itcm.g_bank[0].g_lane[2].u_ram.we | u_fetch.u_itcm.g_bank[0].g_lane[3].u_ram.we;
+    return u_fetch.u_itcm.g_bank[1].g_lane[0].u_ram.we | u_fetch.u_itcm.g_bank[1].g_lane[1].u_ram.we |
+           u_fetch.u_itcm.g_bank[1].g_lane[2].u_ram.we | u_fetch.u_itcm.g_bank[1].g_lane[3].u_ram.we;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rmw_state  = RmwIdle;
+      dma_waited = '0;
+    end else begin
+      if (u_fetch.u_itcm.s_yield !== dma_waited)
+        $fatal(1, "port s yields i-tcm banks %b, dma waited for %b", u_fetch.u_itcm.s_yield, dma_waited);
+      dma_waited = '0;
+      case (rmw_state)
+        RmwIdle: begin
+          if (itcm_dma_req && !itcm_dma_gnt) dma_waited[itcm_dma_addr[4]] = 1'b1;
+          if (itcm_dma_gnt && itcm_dma_we && itcm_dma_wstrb != 4'hF) begin
+            rmw_state = RmwMerge;
+            rmw_bank  = itcm_dma_addr[4];
+          end
+        end
+        RmwMerge: rmw_state = RmwWrite;
+        default: begin
+          if (itcm_bank_written(rmw_bank)) begin
+            rmw_state = RmwIdle;
+          end else begin
+            dma_waited[rmw_bank] = 1'b1;
+            rmw_write_waits++;
+          end
+        end
+      endcase
+    end
+  end
+
   // dma driver
   task automatic dma_access(bit we, bit [31:0] addr, bit [31:0] wdata, bit [3:0] strb,
                             output bit [31:0] rdata);
@@ -598,11 +648,13 @@ module tb_fetch;
     end
     if (faults == 0) $fatal(1, "no fetch fault seen");
     if (dma_count < 100) $fatal(1, "dma starved (%0d accesses)", dma_count);
+    if (rmw_write_waits == 0) $fatal(1, "no partial dma write waited for a fetch port");
 
     // restarts cost a few mispredicts, a working btb and return stack keep the rest low
     if (mispredicts[1] * 8 > pops[1] || mispredicts[3] * 8 > pops[3])
       $fatal(1, "secondary predictions poor");
-    $display("dma accesses in the shared run: %0d", dma_count);
+    $display("dma accesses in the shared run: %0d, partial write cycles behind a fetch: %0d", dma_count,
+             rmw_write_waits);
     $display("shared run: pops %0d %0d %0d %0d, mispredicts %0d %0d %0d %0d, faults %0d", pops[0],
              pops[1], pops[2], pops[3], mispredicts[0], mispredicts[1], mispredicts[2],
              mispredicts[3], faults);

@@ -328,6 +328,20 @@ module tb_lsu;
   logic [31:0] sys_mem[logic [13:0]];
   int unsigned b_delay = 6;
   rsp_t read_q[$];
+  int unsigned primary_steady = 0;
+  int unsigned primary_reads = 0;
+  int unsigned secondary_reads = 0;
+  logic [`DKD_CTX_W-1:0] primary_ctx_prev = '0;
+  logic primary_valid_prev = 1'b0;
+
+  // the primary flag of a read is taken when it is picked, so it is checked
+  // only while the primary role has stood still
+  always @(posedge clk) begin
+    if (primary_ctx != primary_ctx_prev || primary_valid != primary_valid_prev) primary_steady <= 0;
+    else if (primary_steady < 1000) primary_steady <= primary_steady + 1;
+    primary_ctx_prev   <= primary_ctx;
+    primary_valid_prev <= primary_valid;
+  end
   rsp_t write_q[$];
   int unsigned last_dwr_time[Ctx];
   int unsigned first_dr_time[Ctx];
@@ -340,6 +354,10 @@ module tb_lsu;
     sr_rvalid <= 1'b0;
     if (rst_n) begin
       if (dr_valid && dr_ready) begin
+        if (primary_steady > 4 && dr_primary !== (primary_valid && dr_ctx == primary_ctx))
+          $fatal(1, "device read of context %0d presented with primary flag %b", dr_ctx, dr_primary);
+        if (dr_primary) primary_reads++;
+        else secondary_reads++;
         read_q.push_back('{cycle + 5, dr_ctx, dr_addr, dr_addr[31:12] == ErrorPage});
         first_dr_time[dr_ctx] = cycle;
         if (!ls_wb_irrevocable[dr_ctx]) $fatal(1, "device read presented while revocable");
@@ -867,6 +885,19 @@ module tb_lsu;
       if (dr_valid || ls_wb_done[1]) $fatal(1, "killed device read went out");
     end
     ls_wb_go[1] = 1'b0;
+
+    // a primary and a secondary device read that wait together
+    ex(1, 7, `DKD_LSU_LW, Dev + 32'h20);
+    expect_wait("secondary device lw");
+    ex(0, 1, `DKD_LSU_LW, Dev + 32'h24);
+    expect_wait("primary device lw");
+    fork
+      go(1, `DKD_LSU_LW, Dev + 32'h20);
+      go(0, `DKD_LSU_LW, Dev + 32'h24);
+    join
+    commit(1, 7);
+    commit(0, 1);
+    if (primary_reads == 0 || secondary_reads == 0) $fatal(1, "no primary or no secondary device read");
     $display("device path done");
 
     // device write error
