@@ -117,28 +117,46 @@ mispredict or a load that waits at WB redirects the context and empties its
 packet buffer. A flush of a context therefore drops its partly issued packet,
 and the packet is fetched again.
 
-Each slot is arbitrated by effective priority, which is the thread's 4-bit base
-priority plus the number of cycles in which its ready operation lost that slot
-while the slot was free to secondaries. Equal effective priorities are served
-round-robin. The count saturates at 31 and clears when the operation issues or
-stops requesting. With N requesters on an arbiter and steady base priorities,
-an operation loses at most 15 + (N - 1) free cycles in a row, because after 15
-losses its effective priority is the highest possible and each competitor can
-win at most once more. That is 18 cycles on slots 2 and 3 (four contexts) and
-22 on the ALU pair (four contexts with two positions each), within the
-required 32.
+A secondary operation is ready from the cycle in which its packet may start
+to issue, or has started, until it issues. The slot-3 operation is ready only
+once every other operation of its packet has issued or issues in the same
+cycle. The age of a ready operation is the number of cycles in which it lost
+its slot kind while that kind was free to secondaries. It clears when the
+operation issues or stops being ready, and saturates at 31.
 
-The first packet of an interrupt handler on a secondary wins every slot free
-to secondaries over the other secondaries, from the entry until that packet
-has issued. A context woken from WFI has nothing in flight, so its handler's
-first packet waits only for slots that the primary uses. A cycle in which
-boosted operations take every free slot of an arbiter neither ages the losers
-nor moves the round-robin pointer, and the bound above does not count it. Such
-cycles still count against the progress target. A handler's first packet takes
-at most two grants on the ALU pair and one on slot 2 or 3, so a wait during
-which each other context is entered at most once lasts at most 21 free cycles
-on slots 2 and 3 and 28 on the ALU pair. The bound on the ALU pair is argued
-and simulated, while the bound on slots 2 and 3 is proved.
+Each slot is arbitrated among the ready operations in three classes, and
+equal keys are served round-robin.
+
+========================= ==========================================================
+Class                     Rank within the class
+========================= ==========================================================
+starved (age 16 or more)  boosted first, then by effective priority
+boosted                   by age
+other                     by effective priority, the thread's 4-bit base priority
+                          plus the age
+========================= ==========================================================
+
+An operation is boosted when it belongs to the first packet of an interrupt
+handler, from the interrupt entry until that packet has fully issued. Every
+interrupt entry boosts, whether its source is external or local (bus error,
+scheduler).
+
+A starved operation ranks above every operation that is not starved. Each
+other requester of its arbiter can pass it at most once more, because a winner's
+age restarts from zero and needs 16 more losses to starve again. With N
+requesters an operation therefore loses at most 16 + (N - 1) free cycles,
+under any traffic and any sequence of interrupt entries. That is 19 cycles on
+slots 2 and 3 (four contexts) and 23 on the ALU pair (four contexts with two
+positions each), within the required 32. The bound is proved for the
+single-grant arbiter and for a two-grant arbiter with four requesters.
+
+A context woken from WFI has nothing in flight, so its handler's first packet
+waits only for free slots. Its operations lose to starved operations, at most
+once to each other requester, and to older boosted operations, at most once to
+each other context, because a later entry of the same context starts again
+at age zero. With three secondaries the first packet's slot-3 operation loses
+at most four free cycles once its other operations have issued. The latency
+tests measure the remaining time from sampling to the first issue.
 
 The scoreboard of each context holds the destinations of loads and MAC-unit
 results in RD, of divides until their result is written, and of a load that

@@ -13,10 +13,10 @@ module dkd_arb_chk #(
     input logic [  NGNT*NREQ-1:0] gnt
 );
 
-  localparam int Bound = (1 << PRIO_W) - 1 + NREQ - 1;
+  localparam int Starve = 1 << PRIO_W;
+  localparam int Bound = Starve + NREQ - 1;
 
   logic [NREQ-1:0] won;
-  logic boost_held;
   int granted;
   int free_cnt;
   int req_cnt;
@@ -24,26 +24,21 @@ module dkd_arb_chk #(
   always_comb begin
     won = '0;
     granted = 0;
-    boost_held = free != '0;
     for (int g = 0; g < NGNT; g++) begin
       won |= gnt[g*NREQ+:NREQ];
-      if (free[g] && (gnt[g*NREQ+:NREQ] & boost) == '0) boost_held = 1'b0;
       granted += $countones(gnt[g*NREQ+:NREQ]);
     end
     free_cnt = $countones(free);
     req_cnt  = $countones(req);
   end
 
-  // free cycles lost since the last grant, restarted when the base priorities change,
-  // leaving out the cycles in which boosted requesters took every free slot
+  // free cycles lost since the last grant, also while the base priorities change
   logic [7:0] wait_reg[NREQ];
-  logic [NREQ*PRIO_W-1:0] prio_reg;
 
   always_ff @(posedge clk) begin
-    prio_reg <= prio;
     for (int i = 0; i < NREQ; i++) begin
-      if (!rst_n || won[i] || !req[i] || prio != prio_reg) wait_reg[i] <= 8'd0;
-      else if (free != '0 && !boost_held && wait_reg[i] != 8'hFF) wait_reg[i] <= wait_reg[i] + 8'd1;
+      if (!rst_n || won[i] || !req[i]) wait_reg[i] <= 8'd0;
+      else if (free != '0 && !won[i] && wait_reg[i] != 8'hFF) wait_reg[i] <= wait_reg[i] + 8'd1;
     end
   end
 
@@ -55,9 +50,24 @@ module dkd_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) granted == $countones(won));
   a_to_req :
   assert property (@(posedge clk) disable iff (!rst_n) (won & ~req) == '0);
+
+  // a requester without boost passes a boosted one only once it has starved,
+  // and boosted requesters are served oldest first
+  logic boost_passed;
+  logic age_order;
+  always_comb begin
+    boost_passed = 1'b0;
+    age_order = 1'b1;
+    for (int i = 0; i < NREQ; i++) begin
+      if (won[i] && !boost[i] && (req & boost & ~won) != '0 && wait_reg[i] < Starve) boost_passed = 1'b1;
+      for (int j = 0; j < NREQ; j++)
+        if (won[i] && boost[i] && req[j] && boost[j] && !won[j] && wait_reg[i] < wait_reg[j]) age_order = 1'b0;
+    end
+  end
   a_boost_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (won & ~boost) != '0 |-> (req & boost & ~won) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !boost_passed);
+  a_boost_age :
+  assert property (@(posedge clk) disable iff (!rst_n) age_order);
 
   generate
     for (genvar g = 0; g < NGNT; g++) begin : g_gnt

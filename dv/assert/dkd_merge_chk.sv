@@ -205,7 +205,7 @@ bind dkd_merge dkd_merge_chk #(
     .sb_free_cnt      (sb_free_cnt),
     .ctx_serial_busy  (ctx_serial_busy),
     .irq_hold         (irq_hold),
-    .irq_ack          (irq_ack),
+    .irq_ack          (irq_entry),
     .boost_reg        (boost_reg),
     .is_valid         (is_valid),
     .is_ctx           (is_ctx),

@@ -1,5 +1,7 @@
 `timescale 1ns / 1ps
 
+`define MERGE_WAIT u_dut.u_merge.u_merge_wait_chk
+
 module tb_top;
 
   import dkd_model_pkg::*;
@@ -19,7 +21,6 @@ module tb_top;
   localparam bit [31:0] OP_NOP = 32'h0000_0013;
   localparam bit [15:0] SYS_DBG = 16'h2000;
   localparam int LATENCY_TARGET = 14;
-  localparam int ISSUE_TO_RETIRE = 4;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -842,13 +843,13 @@ module tb_top;
     reset_register_checks();
     load_image(image_path);
     dkd_tb_pkg::checking = 1;
-    dkd_tb_pkg::retire_rec_on = progress_on;
     if (traffic_on) start_traffic();
     start_context(0, boot_addr);
     start_secondaries();
     if (latency_ctx >= 0)
       fork
-        drive_latency_pulses();
+        if (latency_local) watch_local_latency();
+        else drive_latency_pulses();
       join_none
     wait_end();
     halt_all();
@@ -951,6 +952,7 @@ module tb_top;
     longint best = 1000;
     int taken = 0;
     int waited;
+    int first;
 
     put_packet(words, 32'h0, OP_NOP, OP_NOP, OP_NOP, jal(0, rel(32'h0, 32'h0)));
     put_packet(words, LATENCY_BOOT + 32'h00, lui(1, 20'h1), addi(7, 0, LATENCY_COUNT), OP_NOP, OP_NOP);
@@ -988,6 +990,7 @@ module tb_top;
       dkd_tb_pkg::handler_retire_cycle = -1;
       dkd_tb_pkg::irq_entry_cycle = -1;
       sample_cycle = -1;
+      first = `MERGE_WAIT.first_issue_cycles[0].size();
       u_irq.set_level(LATENCY_SOURCE, 1'b1);
       repeat (3) tick();
       u_irq.set_level(LATENCY_SOURCE, 1'b0);
@@ -996,11 +999,12 @@ module tb_top;
         tick();
         waited++;
       end
-      if (dkd_tb_pkg::handler_retire_cycle < 0 || sample_cycle < 0) begin
+      if (dkd_tb_pkg::handler_retire_cycle < 0 || sample_cycle < 0 ||
+          `MERGE_WAIT.first_issue_cycles[0].size() == first) begin
         dkd_tb_pkg::fail($sformatf("interrupt %0d on source %0d: handler never ran", i, LATENCY_SOURCE));
         continue;
       end
-      latency = dkd_tb_pkg::handler_retire_cycle - ISSUE_TO_RETIRE - sample_cycle;
+      latency = `MERGE_WAIT.first_issue_cycles[0][first] - sample_cycle;
       if (latency > worst) worst = latency;
       if (latency < best) best = latency;
       taken++;
@@ -1295,17 +1299,17 @@ module tb_top;
       repeat (20 + random_below(60)) tick();
       if (end_seen) break;
       asleep = (iss.state[latency_ctx] == ST_WFI);
-      first = dkd_tb_pkg::entry_first_cycles.size();
+      first = `MERGE_WAIT.first_issue_cycles[latency_ctx].size();
       sample_cycle = -1;
       u_irq.set_level(latency_source, 1'b1);
       repeat (3) tick();
       u_irq.set_level(latency_source, 1'b0);
       waited = 0;
-      while (dkd_tb_pkg::entry_first_cycles.size() == first && waited < 400) begin
+      while (`MERGE_WAIT.first_issue_cycles[latency_ctx].size() == first && waited < 400) begin
         tick();
         waited++;
       end
-      if (dkd_tb_pkg::entry_first_cycles.size() == first || sample_cycle < 0) begin
+      if (`MERGE_WAIT.first_issue_cycles[latency_ctx].size() == first || sample_cycle < 0) begin
         dkd_tb_pkg::fail($sformatf("interrupt %0d on source %0d: no handler packet on context %0d", i,
                                    latency_source, latency_ctx));
         continue;
@@ -1314,7 +1318,7 @@ module tb_top;
         latency_awake++;
         continue;
       end
-      latency = dkd_tb_pkg::entry_first_cycles[first] - ISSUE_TO_RETIRE - sample_cycle;
+      latency = `MERGE_WAIT.first_issue_cycles[latency_ctx][first] - sample_cycle;
       if (latency > latency_worst) begin
         latency_worst = latency;
         latency_worst_at = sample_cycle;
@@ -1324,11 +1328,74 @@ module tb_top;
     end
   endtask
 
+  // bus-error local interrupts that the program raises itself, timed from the
+  // cycle the context's local request rises
+  bit latency_local = 0;
+  bit local_prev = 0;
+  int local_rises = 0;
+  longint local_rise_cycle = -1;
+  bit local_rise_asleep = 0;
+  int local_first = 0;
+
+  always @(posedge clk) begin
+    if (latency_local && latency_ctx >= 0 && rst_n) begin
+      if (u_dut.loc_buserr[latency_ctx] && !local_prev) begin
+        local_rises++;
+        local_rise_cycle = dkd_tb_pkg::cycle;
+        local_rise_asleep = (iss.state[latency_ctx] == ST_WFI);
+        local_first = `MERGE_WAIT.first_issue_cycles[latency_ctx].size();
+      end
+      local_prev = u_dut.loc_buserr[latency_ctx];
+    end
+  end
+
+  task automatic watch_local_latency();
+    longint latency;
+    int seen = 0;
+    int first;
+    int waited;
+    for (int i = 0; i < latency_count && !end_seen; i++) begin
+      waited = 0;
+      while (local_rises == seen && waited < 5000 && !end_seen) begin
+        tick();
+        waited++;
+      end
+      if (end_seen) break;
+      if (local_rises == seen) begin
+        dkd_tb_pkg::fail($sformatf("no bus-error interrupt on context %0d", latency_ctx));
+        break;
+      end
+      seen  = local_rises;
+      first = local_first;
+      waited = 0;
+      while (`MERGE_WAIT.first_issue_cycles[latency_ctx].size() == first && waited < 400) begin
+        tick();
+        waited++;
+      end
+      if (`MERGE_WAIT.first_issue_cycles[latency_ctx].size() == first) begin
+        dkd_tb_pkg::fail($sformatf("bus-error interrupt %0d: no handler packet on context %0d", i, latency_ctx));
+        continue;
+      end
+      if (!local_rise_asleep) begin
+        latency_awake++;
+        continue;
+      end
+      latency = `MERGE_WAIT.first_issue_cycles[latency_ctx][first] - local_rise_cycle;
+      if (latency > latency_worst) begin
+        latency_worst = latency;
+        latency_worst_at = local_rise_cycle;
+      end
+      if (latency < latency_best) latency_best = latency;
+      latency_taken++;
+    end
+  endtask
+
   task automatic report_latency();
     string state = "running";
     if (latency_sleeping) state = "asleep in wfi";
-    $display("interrupt latency, context %0d %s while the others run: %0d to %0d cycles over %0d interrupts, %0d more sent while it was awake, issue taken as retire minus %0d because the design has no documented issue probe (requirement: at most %0d)",
-             latency_ctx, state, latency_best, latency_worst, latency_taken, latency_awake, ISSUE_TO_RETIRE, latency_limit);
+    $display("interrupt latency, context %0d %s while the others run: %0d to %0d cycles from %s to the first issue of the handler over %0d interrupts, %0d more while it was awake (requirement: at most %0d)",
+             latency_ctx, state, latency_best, latency_worst,
+             latency_local ? "the bus-error request" : "sampling", latency_taken, latency_awake, latency_limit);
     if (latency_taken < latency_count)
       dkd_tb_pkg::fail($sformatf("only %0d of %0d interrupts measured on context %0d", latency_taken,
                                  latency_count, latency_ctx));
@@ -1416,73 +1483,25 @@ module tb_top;
       dkd_tb_pkg::fail($sformatf("utilization %.1f%%, requirement at least %0d%%", used, UTIL_TARGET));
   endtask
 
-  // progress from the retire probe: a secondary packet of one operation is
-  // charged with every cycle between its context's previous issue and its own
-  // issue in which the primary left its slot kind free
+  // progress from the merge checker, which counts for every ready secondary
+  // operation the free cycles of its slot kind until it issues
   localparam int PROGRESS_LIMIT = 32;
   bit progress_on = 0;
 
-  function automatic bit [3:0] packet_slots(bit [31:0] pc);
-    bit [3:0] used;
-    for (int k = 0; k < 4; k++) used[k] = (iss.itcm[14'(pc[15:2] + k)] != OP_NOP);
-    return used;
-  endfunction
-
   task automatic report_progress();
-    bit [3:0] primary_use[longint];
-    dkd_tb_pkg::retire_rec_t last[NCTX];
-    bit have_last[NCTX];
-    longint worst[3];
-    int measured[3];
-    int skipped = 0;
-    longint first_cycle = -1;
-    longint wait_free;
-    bit [3:0] used;
-    int kind;
+    int unsigned worst[3];
+    int unsigned issued[3];
     string kind_name[3] = '{"alu", "mac", "load/store"};
-
-    foreach (worst[k]) begin
-      worst[k] = 0;
-      measured[k] = 0;
-    end
-    foreach (dkd_tb_pkg::retire_recs[i])
-      if (dkd_tb_pkg::retire_recs[i].ctx == 0 && !dkd_tb_pkg::retire_recs[i].redirect)
-        primary_use[dkd_tb_pkg::retire_recs[i].cycle - ISSUE_TO_RETIRE] = packet_slots(dkd_tb_pkg::retire_recs[i].pc);
-    foreach (have_last[c]) have_last[c] = 0;
-
-    foreach (dkd_tb_pkg::retire_recs[i]) begin
-      automatic dkd_tb_pkg::retire_rec_t rec = dkd_tb_pkg::retire_recs[i];
-      if (rec.ctx == 0) continue;
-      if (!have_last[rec.ctx] || last[rec.ctx].redirect || rec.redirect ||
-          last[rec.ctx].next_pc != last[rec.ctx].pc + 16) begin
-        skipped++;
-        last[rec.ctx] = rec;
-        have_last[rec.ctx] = 1;
-        continue;
-      end
-      used = packet_slots(rec.pc);
-      kind = (used == 4'b0001 || used == 4'b0010) ? 0 : (used == 4'b0100) ? 1 : (used == 4'b1000) ? 2 : -1;
-      if (kind < 0) skipped++;
-      else begin
-        wait_free = 0;
-        for (longint t = last[rec.ctx].cycle - ISSUE_TO_RETIRE + 1; t < rec.cycle - ISSUE_TO_RETIRE; t++) begin
-          bit [3:0] taken = primary_use.exists(t) ? primary_use[t] : 4'b0000;
-          if ((kind == 0 && !(taken[0] && taken[1])) || (kind == 1 && !taken[2]) || (kind == 2 && !taken[3]))
-            wait_free++;
-        end
-        measured[kind]++;
-        if (wait_free > worst[kind]) worst[kind] = wait_free;
-      end
-      last[rec.ctx] = rec;
-    end
-
-    $display("progress: worst wait %0d free cycles on the alu slots over %0d packets, %0d on the mac slot over %0d, %0d on the load/store slot over %0d, %0d packets not measured (requirement: at most %0d)",
-             worst[0], measured[0], worst[1], measured[1], worst[2], measured[2], skipped, PROGRESS_LIMIT);
-    $display("progress: only issue of whole one-operation packets after an in-line packet is seen, as retire minus %0d, and each wait counts from the previous issue of its context, so fetch and scoreboard cycles are charged as waits and the figure is an upper bound", ISSUE_TO_RETIRE);
     for (int k = 0; k < 3; k++) begin
-      if (measured[k] == 0) dkd_tb_pkg::fail($sformatf("progress: no %s packet measured", kind_name[k]));
+      worst[k]  = `MERGE_WAIT.worst_wait[k];
+      issued[k] = `MERGE_WAIT.issued_ops[k];
+    end
+    $display("progress: worst wait %0d free cycles on the alu slots over %0d operations, %0d on the mac slot over %0d, %0d on the load/store slot over %0d (requirement: at most %0d)",
+             worst[0], issued[0], worst[1], issued[1], worst[2], issued[2], PROGRESS_LIMIT);
+    for (int k = 0; k < 3; k++) begin
+      if (issued[k] == 0) dkd_tb_pkg::fail($sformatf("progress: no secondary %s operation issued", kind_name[k]));
       if (worst[k] > PROGRESS_LIMIT)
-        dkd_tb_pkg::fail($sformatf("progress: a %s packet waited %0d free cycles, requirement %0d", kind_name[k],
+        dkd_tb_pkg::fail($sformatf("progress: a %s operation waited %0d free cycles, requirement %0d", kind_name[k],
                                    worst[k], PROGRESS_LIMIT));
     end
   endtask
@@ -1518,6 +1537,7 @@ module tb_top;
     if ($value$plusargs("latency_limit=%d", value)) latency_limit = value;
     if ($value$plusargs("latency_count=%d", value)) latency_count = value;
     if ($test$plusargs("latency_running")) latency_sleeping = 0;
+    if ($test$plusargs("latency_local")) latency_local = 1;
     for (int c = 1; c < NCTX; c++)
       if ($value$plusargs($sformatf("start%0d=%%h", c), value)) begin
         start_ctx[c] = 1;

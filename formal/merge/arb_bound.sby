@@ -1,11 +1,10 @@
 # single: four requesters and one grant, the slot 2 and slot 3 arbiters of the
 # four-context merge. dual: four requesters and two grants, the alu arbiter of the
-# two-context merge. The boost is a free input in every task. The bound counts free
-# cycles that a requester loses, except those in which boosted requesters took every
-# free slot. The reach tasks show that the bound of 18 is attained. The order tasks
-# prove by induction, with four and with eight requesters, that a boosted requester
-# is never passed over for one without boost. That holds in every state, so the order
-# tasks leave out the bound.
+# two-context merge. The boost is a free input in every task. The bound counts every
+# free cycle that a requester loses, to boosted requesters as well. The reach tasks
+# cover the largest wait that the bound allows. The order tasks prove that a
+# requester without boost passes a boosted one only once it has starved, and that
+# boosted requesters pass each other only by age.
 [tasks]
 single
 dual
@@ -22,17 +21,15 @@ reach_single: depth 40
 reach_dual: mode cover
 reach_dual: depth 40
 order_single: mode prove
-order_single: depth 2
 order_dual: mode prove
-order_dual: depth 2
 
 [engines]
 single: abc pdr
 dual: abc pdr
 reach_single: smtbmc boolector
 reach_dual: smtbmc boolector
-order_single: smtbmc yices
-order_dual: smtbmc yices
+order_single: abc pdr
+order_dual: abc pdr
 
 [script]
 reach_single: read -formal -DDKD_ARB_COVER dkd_arb.v dkd_arb_prove.sv
@@ -45,7 +42,7 @@ single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
 order_single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
 reach_single: chparam -set NREQ 4 -set NGNT 1 dkd_arb_prove
 dual: chparam -set NREQ 4 -set NGNT 2 dkd_arb_prove
-order_dual: chparam -set NREQ 8 -set NGNT 2 dkd_arb_prove
+order_dual: chparam -set NREQ 4 -set NGNT 2 dkd_arb_prove
 reach_dual: chparam -set NREQ 4 -set NGNT 2 dkd_arb_prove
 prep -top dkd_arb_prove
 

@@ -11,7 +11,8 @@ module dkd_arb_prove #(
     input wire [NGNT-1:0] free
 );
 
-  localparam integer Bound = (1 << PRIO_W) - 1 + NREQ - 1;
+  localparam integer Starve = 1 << PRIO_W;
+  localparam integer Bound = Starve + NREQ - 1;
   localparam integer WaitW = AGE_W + 1;
   localparam [WaitW-1:0] WaitMax = {WaitW{1'b1}};
 
@@ -39,12 +40,10 @@ module dkd_arb_prove #(
   always @(posedge clk) init_reg <= 1'b0;
   always @(*) if (init_reg) assume (!rst_n);
 
-  // free cycles a requester has lost since it last issued or stopped asking, leaving
-  // out the cycles in which boosted requesters took every free slot
+  // free cycles a requester has lost since it last issued or stopped asking,
+  // boosted winners included
   reg  [WaitW-1:0] wait_reg     [0:NREQ-1];
   wire [ NREQ-1:0] won;
-  wire [ NGNT-1:0] slot_boosted;
-  wire             boost_held;
 
   genvar i;
   generate
@@ -53,15 +52,11 @@ module dkd_arb_prove #(
     end else begin : g_two
       assign won = gnt[NREQ-1:0] | gnt[2*NREQ-1:NREQ];
     end
-    for (i = 0; i < NGNT; i = i + 1) begin : g_slot
-      assign slot_boosted[i] = |(gnt[i*NREQ+:NREQ] & boost);
-    end
-    assign boost_held = |free && ((slot_boosted | ~free) == {NGNT{1'b1}});
     for (i = 0; i < NREQ; i = i + 1) begin : g_wait
       always @(posedge clk) begin
         if (!rst_n || won[i] || !req[i]) begin
           wait_reg[i] <= {WaitW{1'b0}};
-        end else if (|free && !boost_held && wait_reg[i] != WaitMax) begin
+        end else if (|free && wait_reg[i] != WaitMax) begin
           wait_reg[i] <= wait_reg[i] + 1'b1;
         end
       end
@@ -75,10 +70,28 @@ module dkd_arb_prove #(
     end
   endgenerate
 
-  // a requester without boost is granted only when every boosted requester is
+  // a requester without boost passes a boosted one only once it has starved, and
+  // a boosted requester passes another boosted one only if it is at least as old
+  reg [NREQ-1:0] boost_passed;
+  reg [NREQ-1:0] age_passed;
+  integer m;
+  integer n;
   always @(*) begin
-    if (!init_reg && |(won & ~boost)) begin
-      assert ((req & boost & ~won) == {NREQ{1'b0}});
+    for (m = 0; m < NREQ; m = m + 1) begin
+      boost_passed[m] = won[m] && !boost[m] && |(req & boost & ~won) && (wait_reg[m] < Starve);
+      age_passed[m] = 1'b0;
+      for (n = 0; n < NREQ; n = n + 1) begin
+        if (won[m] && boost[m] && req[n] && boost[n] && !won[n] && (wait_reg[m] < wait_reg[n])) begin
+          age_passed[m] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+      assert (boost_passed == {NREQ{1'b0}});
+      assert (age_passed == {NREQ{1'b0}});
     end
   end
 

@@ -126,7 +126,7 @@ module dkd_merge_iso_prove (
           .wb_busy           ({{28{1'b0}}, ev1[15:12], {28{1'b0}}, ev0[15:12]}),
           .ctx_serial_busy   ({ev1[16], ev0[16]}),
           .irq_hold          ({ev1[17], ev0[17]}),
-          .irq_ack           ({ev1[22], ev0[22]}),
+          .irq_entry         ({ev1[22], ev0[22]}),
           .is_valid          (is_valid),
           .is_ctx            (is_ctx),
           .is_pos            (is_pos),

@@ -125,7 +125,7 @@ module dkd_merge_once_prove (
       .wb_busy           (wb_busy),
       .ctx_serial_busy   (ctx_serial_busy),
       .irq_hold          (irq_hold),
-      .irq_ack           (irq_ack),
+      .irq_entry         (irq_ack),
       .is_valid          (is_valid),
       .is_ctx            (is_ctx),
       .is_pos            (is_pos),

@@ -15,8 +15,9 @@ module dkd_arb #(
 
   localparam integer IdxW = (NREQ > 1) ? $clog2(NREQ) : 1;
   localparam integer EffW = ((PRIO_W > AGE_W) ? PRIO_W : AGE_W) + 1;
-  localparam integer KeyW = 1 + EffW + IdxW + 1;
+  localparam integer KeyW = 2 + EffW + IdxW + 1;
   localparam [AGE_W-1:0] AgeMax = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] StarveAge = 1 << PRIO_W;
   localparam [31:0] NreqInt = NREQ;
   localparam [IdxW:0] NreqWord = NreqInt[IdxW:0];
 
@@ -32,9 +33,9 @@ module dkd_arb #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ NREQ-1:0] won;
   wire             any_free = |free;
-  wire             boost_held;
 
-  // ordering key, boost above effective priority, ties to the first one after the pointer
+  // ordering key: starved first, then boosted by age, then the others by
+  // effective priority, ties to the first one after the pointer
   genvar i;
   genvar j;
   generate
@@ -42,9 +43,10 @@ module dkd_arb #(
       wire [IdxW:0] index = i;
       wire [IdxW:0] rr_wide = {1'b0, rr_reg};
       wire [IdxW:0] distance = (index >= rr_wide) ? index - rr_wide : index + NreqWord - rr_wide;
-      wire [EffW-1:0] eff = {{(EffW - PRIO_W) {1'b0}}, prio[i*PRIO_W+:PRIO_W]}
-                          + {{(EffW - AGE_W) {1'b0}}, age_reg[i]};
-      assign key[i] = {boost[i], eff, ~distance};
+      wire [EffW-1:0] age_wide = {{(EffW - AGE_W) {1'b0}}, age_reg[i]};
+      wire [EffW-1:0] eff = {{(EffW - PRIO_W) {1'b0}}, prio[i*PRIO_W+:PRIO_W]} + age_wide;
+      wire starved = (age_reg[i] >= StarveAge);
+      assign key[i] = {starved, boost[i], boost[i] ? age_wide : eff, ~distance};
     end
 
     for (i = 0; i < NREQ; i = i + 1) begin : g_rank
@@ -64,15 +66,12 @@ module dkd_arb #(
     if (NGNT == 1) begin : g_one
       assign gnt = free[0] ? rank0 : {NREQ{1'b0}};
       assign won = gnt;
-      assign boost_held = |(gnt & boost);
     end else begin : g_two
       wire [NREQ-1:0] gnt_first = free[0] ? rank0 : {NREQ{1'b0}};
       wire [NREQ-1:0] gnt_second = free[0] ? (free[1] ? rank1 : {NREQ{1'b0}})
                                            : (free[1] ? rank0 : {NREQ{1'b0}});
       assign gnt = {gnt_second, gnt_first};
       assign won = gnt_first | gnt_second;
-      assign boost_held = any_free & (~free[0] | |(gnt_first & boost))
-                        & (~free[1] | |(gnt_second & boost));
     end
   endgenerate
 
@@ -93,18 +92,15 @@ module dkd_arb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       rr_reg <= {IdxW{1'b0}};
-    end else if (top_valid && !boost_held) begin
+    end else if (top_valid) begin
       rr_reg <= ({1'b0, top_index} == NreqWord - 1'b1) ? {IdxW{1'b0}} : top_index + 1'b1;
     end
   end
 
-  // aging, cleared by a grant or a dropped request. With steady base priorities a
-  // requester loses at most 2**PRIO_W - 1 + NREQ - 1 counted free cycles in a row,
-  // because past 2**PRIO_W - 1 losses every other requester can beat it only once
-  // more, so AGE_W must hold that count without saturating.
-  // Ages and the pointer stand still in a cycle in which boosted requesters take
-  // every free grant. Aging through such cycles let a long boost push the losers
-  // into saturation, where a low-priority waiter can no longer catch up.
+  // aging, cleared by a grant or a dropped request. A requester that has lost
+  // 2**PRIO_W free cycles ranks above every other one that has not, so it loses
+  // at most NREQ - 1 more, boosted requesters included. AGE_W must hold
+  // 2**PRIO_W + NREQ - 1 without saturating.
   integer n;
   always @(posedge clk) begin
     for (n = 0; n < NREQ; n = n + 1) begin
@@ -112,7 +108,7 @@ module dkd_arb #(
         age_reg[n] <= {AGE_W{1'b0}};
       end else if (won[n] || !req[n]) begin
         age_reg[n] <= {AGE_W{1'b0}};
-      end else if (any_free && !boost_held && age_reg[n] != AgeMax) begin
+      end else if (any_free && age_reg[n] != AgeMax) begin
         age_reg[n] <= age_reg[n] + 1'b1;
       end
     end

@@ -87,6 +87,7 @@ module dkd_pipe (
     input  wire [          `DKD_NCTX*7-1:0] irq_code,
     input  wire [`DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio,
     output wire [            `DKD_NCTX-1:0] irq_ack,
+    output wire [            `DKD_NCTX-1:0] irq_entry,
     input  wire [            `DKD_NCTX-1:0] loc_buserr,
     input  wire [            `DKD_NCTX-1:0] loc_sched,
 
@@ -905,6 +906,7 @@ module dkd_pipe (
       .loc_buserr(loc_buserr),
       .loc_sched(loc_sched),
       .irq_ack(irq_ack),
+      .irq_entry(irq_entry),
       .irq_hold(irq_hold),
       .ctx_state(ctx_state),
       .halt_req(halt_req),

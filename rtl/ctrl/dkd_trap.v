@@ -73,6 +73,7 @@ module dkd_trap (
     input  wire [            `DKD_NCTX-1:0] loc_buserr,
     input  wire [            `DKD_NCTX-1:0] loc_sched,
     output wire [            `DKD_NCTX-1:0] irq_ack,
+    output wire [            `DKD_NCTX-1:0] irq_entry,
     output wire [            `DKD_NCTX-1:0] irq_hold,
 
     // scheduler
@@ -697,6 +698,7 @@ module dkd_trap (
       assign cm_valid[ctx] = ev_commit;
       assign cm_seq[ctx*SeqW+:SeqW] = cm_pkt_seq;
       assign irq_ack[ctx] = ev_irq && !local_irq;
+      assign irq_entry[ctx] = ev_irq;
       assign irq_hold[ctx] = hold_req || stopped_reg || wait_reg;
       assign halt_done[ctx] = ev_halt;
       assign wfi_sleep[ctx] = ev_commit && eff_wfi;

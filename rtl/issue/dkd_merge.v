@@ -33,7 +33,7 @@ module dkd_merge #(
     input wire [NCTX*`DKD_XLEN-1:0] wb_busy,
     input wire [          NCTX-1:0] ctx_serial_busy,
     input wire [          NCTX-1:0] irq_hold,
-    input wire [          NCTX-1:0] irq_ack,
+    input wire [          NCTX-1:0] irq_entry,
 
     // issue bundle
     output wire [            `DKD_NSLOT-1:0] is_valid,
@@ -190,7 +190,7 @@ module dkd_merge #(
       always @(posedge clk) begin
         if (!rst_n) begin
           boost_reg[c] <= 1'b0;
-        end else if (irq_ack[c]) begin
+        end else if (irq_entry[c]) begin
           boost_reg[c] <= 1'b1;
         end else if (done_now[c]) begin
           boost_reg[c] <= 1'b0;

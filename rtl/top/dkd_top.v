@@ -245,6 +245,7 @@ module dkd_top (
   wire [                    `DKD_NCTX*7-1:0] irq_code;
   wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio;
   wire [                      `DKD_NCTX-1:0] irq_ack;
+  wire [                      `DKD_NCTX-1:0] irq_entry;
   wire [                      `DKD_NCTX-1:0] irq_pending_any;
   wire [                      `DKD_NCTX-1:0] dbg_halt_req;
   wire [                      `DKD_NCTX-1:0] dbg_resume;
@@ -318,7 +319,7 @@ module dkd_top (
       .wb_busy           (wb_busy),
       .ctx_serial_busy   (ctx_serial_busy),
       .irq_hold          (irq_hold),
-      .irq_ack           (irq_ack),
+      .irq_entry         (irq_entry),
       .is_valid          (is_valid),
       .is_ctx            (is_ctx),
       .is_pos            (is_pos),
@@ -400,6 +401,7 @@ module dkd_top (
       .irq_code         (irq_code),
       .irq_prio         (irq_prio),
       .irq_ack          (irq_ack),
+      .irq_entry        (irq_entry),
       .loc_buserr       (loc_buserr),
       .loc_sched        (loc_sched),
       .ctx_state        (ctx_state),

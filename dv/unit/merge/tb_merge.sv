@@ -8,8 +8,9 @@ module tb_merge;
   localparam int NI = 2;
   localparam int SeqW = `DKD_SEQ_W;
   localparam int PredW = `DKD_PRED_W;
-  localparam int AluBound = 22;
-  localparam int SlotBound = 18;
+  localparam int StarveAge = 16;
+  localparam int AluBound = StarveAge + 7;
+  localparam int SlotBound = StarveAge + 3;
   localparam int BoostAluBound = 5;
   localparam int BoostSlotBound = 2;
   localparam int ProgressTarget = 32;
@@ -87,7 +88,7 @@ module tb_merge;
         .wb_busy           (wb_busy[gi]),
         .ctx_serial_busy   (ctx_serial_busy[gi]),
         .irq_hold          (irq_hold[gi]),
-        .irq_ack           (irq_ack[gi]),
+        .irq_entry         (irq_ack[gi]),
         .is_valid          (is_valid[gi]),
         .is_ctx            (is_ctx[gi]),
         .is_pos            (is_pos[gi]),
@@ -617,34 +618,27 @@ module tb_merge;
           ready_alu
       );
 
-    // a boosted secondary takes every free slot it can use before any other secondary
-    begin
-      int   boost_ready_alu;
-      int   boost_alu;
-      logic boost_mac;
-      logic boost_ls;
-      boost_ready_alu = 0;
-      boost_alu = 0;
-      boost_mac = 1'b0;
-      boost_ls = 1'b0;
-      for (int c = 0; c < C; c++) begin
-        if (c != p && m_boost[i][c]) begin
-          pend  = valid_mask(i, c) & ~m_issued[i][c];
-          after = pend & ~now_pos[i][c];
-          if (go_c[c]) begin
-            boost_ready_alu += int'(pend[0]) + int'(pend[1]);
-            boost_mac |= pend[2];
-            boost_ls |= pend[3] && after[2:0] == 3'd0;
+    // a ready op loses a free slot only to an op of a higher class: starved
+    // ones (16 lost free cycles) first, then boosted ones by age, then the rest
+    for (int c = 0; c < C; c++) begin
+      pend = valid_mask(i, c) & ~m_issued[i][c];
+      after = pend & ~now_pos[i][c];
+      for (int k = 0; k < 4; k++) begin
+        logic ready;
+        logic slot_open;
+        ready = c != p && go_c[c] && pend[k] && (k < 3 || after[2:0] == 3'd0);
+        slot_open = (k < 2) ? (free_alu > 0) : !prim_slots[k];
+        if (ready && slot_open && !now_pos[i][c][k]) begin
+          for (int w = 0; w < C; w++) begin
+            for (int v = 0; v < 4; v++) begin
+              if (w != p && now_pos[i][w][v] && ((k < 2) ? (v < 2) : (v == k))) begin
+                if (!outranks(i, w, v, c, k))
+                  $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d lost its slot to ctx %0d pos %0d of a lower class",
+                         cycle, i, c, k, w, v);
+              end
+            end
           end
-          boost_alu += int'(now_pos[i][c][0]) + int'(now_pos[i][c][1]);
         end
-      end
-      if (boost_alu != ((free_alu < boost_ready_alu) ? free_alu : boost_ready_alu))
-        $fatal(1, "cycle %0d inst %0d: boosted alu ops lost a free slot", cycle, i);
-      for (int s = 2; s < S; s++) begin
-        if ((s == 2 ? boost_mac : boost_ls) && !prim_slots[s]
-            && !(is_valid[i][s] && m_boost[i][is_ctx[i][s*2+:2]]))
-          $fatal(1, "cycle %0d inst %0d: boosted op lost slot %0d", cycle, i, s);
       end
     end
 
@@ -660,74 +654,42 @@ module tb_merge;
 
         // every free cycle, boosted wins included
         if (!ready || now_pos[i][c][k]) begin
-          total_cnt[i][c][k] = 0;
-        end else if (slot_open && !m_boost[i][c]) begin
-          total_cnt[i][c][k]++;
-          if (total_cnt[i][c][k] > ProgressTarget)
-            $fatal(
-                1,
-                "cycle %0d inst %0d: ctx %0d pos %0d waited %0d free cycles with boosted ones",
-                cycle,
-                i,
-                c,
-                k,
-                total_cnt[i][c][k]
-            );
-          if (total_cnt[i][c][k] > total_max[i][k<2?0 : 1])
-            total_max[i][k<2?0 : 1] = total_cnt[i][c][k];
-        end
-
-        // free cycles as the arbiter counts them
-        if (!ready || now_pos[i][c][k]) begin
           wait_cnt[i][c][k] = 0;
-        end else if (slot_open && m_boost[i][c]) begin
-          wait_cnt[i][c][k]++;
-          if (wait_cnt[i][c][k] > ((k < 2) ? BoostAluBound : BoostSlotBound))
-            $fatal(
-                1,
-                "cycle %0d inst %0d: boosted ctx %0d pos %0d waited %0d free cycles",
-                cycle,
-                i,
-                c,
-                k,
-                wait_cnt[i][c][k]
-            );
-          if (wait_cnt[i][c][k] > boost_wait_max[i][k<2?0 : 1])
-            boost_wait_max[i][k<2?0 : 1] = wait_cnt[i][c][k];
-        end else if (slot_open && !boost_took(i, k, prim_slots)) begin
+          total_cnt[i][c][k] = 0;
+        end else if (slot_open) begin
           wait_cnt[i][c][k]++;
           if (wait_cnt[i][c][k] > ((k < 2) ? AluBound : SlotBound))
-            $fatal(
-                1,
-                "cycle %0d inst %0d: ctx %0d pos %0d waited %0d free cycles",
-                cycle,
-                i,
-                c,
-                k,
-                wait_cnt[i][c][k]
-            );
-          if (wait_cnt[i][c][k] > wait_max[i][k<2?0 : 1])
-            wait_max[i][k<2?0 : 1] = wait_cnt[i][c][k];
+            $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d waited %0d free cycles", cycle, i, c, k,
+                   wait_cnt[i][c][k]);
+          if (wait_cnt[i][c][k] > ProgressTarget)
+            $fatal(1, "cycle %0d inst %0d: ctx %0d pos %0d waited past the progress target", cycle, i, c, k);
+          if (wait_cnt[i][c][k] > wait_max[i][k<2?0 : 1]) wait_max[i][k<2?0 : 1] = wait_cnt[i][c][k];
+          if (wait_cnt[i][c][k] > total_max[i][k<2?0 : 1]) total_max[i][k<2?0 : 1] = wait_cnt[i][c][k];
+
+          // free cycles lost by a boosted op
+          if (m_boost[i][c]) begin
+            total_cnt[i][c][k]++;
+            if (total_cnt[i][c][k] > ((k < 2) ? BoostAluBound : BoostSlotBound))
+              $fatal(1, "cycle %0d inst %0d: boosted ctx %0d pos %0d waited %0d free cycles", cycle, i, c, k,
+                     total_cnt[i][c][k]);
+            if (total_cnt[i][c][k] > boost_wait_max[i][k<2?0 : 1])
+              boost_wait_max[i][k<2?0 : 1] = total_cnt[i][c][k];
+          end
         end
       end
     end
   endtask
 
-  // boosted contexts took every free slot of this kind, such cycles do not count as a loss
-  function automatic logic boost_took(int i, int k, logic [S-1:0] prim_slots);
-    logic [1:0] ctx;
-    logic sec;
-    logic took;
-    took = 1'b0;
-    for (int s = 0; s < S; s++) begin
-      if (slot_fits(s, k) && !prim_slots[s]) begin
-        ctx = is_ctx[i][s*2+:2];
-        sec = !(primary_valid && ctx == primary_ctx);
-        if (!(is_valid[i][s] && sec && m_boost[i][ctx])) return 1'b0;
-        took = 1'b1;
-      end
-    end
-    return took;
+  // ranking of two ready ops by the wait counts before this cycle
+  function automatic logic outranks(int i, int w, int v, int c, int k);
+    logic starved_w;
+    logic starved_c;
+    starved_w = wait_cnt[i][w][v] >= StarveAge;
+    starved_c = wait_cnt[i][c][k] >= StarveAge;
+    if (starved_w != starved_c) return starved_w;
+    if (m_boost[i][w] != m_boost[i][c]) return m_boost[i][w];
+    if (m_boost[i][w]) return wait_cnt[i][w][v] >= wait_cnt[i][c][k];
+    return 1'b1;
   endfunction
 
   // model state after the cycle
@@ -1144,7 +1106,7 @@ module tb_merge;
           $display(
               "inst %0d: longest wait in free cycles, alu %0d (bound %0d), mac/ls %0d (bound %0d)",
               i, wait_max[i][0], AluBound, wait_max[i][1], SlotBound);
-          $display("inst %0d: longest wait with boosted cycles, alu %0d, mac/ls %0d (target %0d)",
+          $display("inst %0d: longest wait against the target, alu %0d, mac/ls %0d (target %0d)",
                    i, total_max[i][0], total_max[i][1], ProgressTarget);
           $display(
               "inst %0d: boosted packets %0d, longest wait alu %0d (bound %0d), mac/ls %0d (bound %0d), cycles ready in mg %0d max %0d",
