@@ -336,7 +336,10 @@ the enabled pending source routed to it with the highest priority above the
 context's threshold and above its current level, the lowest source number
 winning among equal priorities. The latency from the cycle in which a source
 is sampled to the issue of the handler's first packet is at most 14 cycles on
-the primary and 20 on a sleeping secondary, with the handler in the I-TCM.
+the primary and 20 on a sleeping secondary, with the handler in the I-TCM. The
+local interrupts (bus error, scheduler) are entered and given slots in the
+same way, and their latency counts from the cycle in which the local request
+rises.
 
 Reset
 -----

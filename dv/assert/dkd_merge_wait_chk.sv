@@ -14,6 +14,7 @@ module dkd_merge_wait_chk #(
     input logic [  NCTX-1:0] ls_req,
     input logic [  NCTX-1:0] ls_gnt,
     input logic [  NCTX-1:0] irq_entry,
+    input logic [  NCTX-1:0] boost,
     input logic [       3:0] is_valid,
     input logic [       7:0] is_ctx
 );
@@ -84,6 +85,7 @@ module dkd_merge_wait_chk #(
   logic [NCTX-1:0] entry_open;
   logic [NCTX-1:0] ctx_issued;
   longint first_issue_cycles[NCTX][$];
+  bit first_issue_boosted[NCTX][$];
 
   always_comb begin
     ctx_issued = '0;
@@ -100,6 +102,7 @@ module dkd_merge_wait_chk #(
       end else if (entry_open[c] && ctx_issued[c]) begin
         entry_open[c] <= 1'b0;
         first_issue_cycles[c].push_back(cycle);
+        first_issue_boosted[c].push_back(boost[c]);
       end
     end
   end
@@ -119,6 +122,7 @@ bind dkd_merge dkd_merge_wait_chk #(
     .ls_req   (ls_req),
     .ls_gnt   (ls_gnt),
     .irq_entry(irq_entry),
+    .boost    (boost_reg),
     .is_valid (is_valid),
     .is_ctx   (is_ctx)
 );

@@ -1318,6 +1318,9 @@ module tb_top;
         latency_awake++;
         continue;
       end
+      if (!`MERGE_WAIT.first_issue_boosted[latency_ctx][first])
+        dkd_tb_pkg::fail($sformatf("interrupt %0d: first handler packet on context %0d issued without the boost", i,
+                                   latency_ctx));
       latency = `MERGE_WAIT.first_issue_cycles[latency_ctx][first] - sample_cycle;
       if (latency > latency_worst) begin
         latency_worst = latency;
@@ -1376,10 +1379,13 @@ module tb_top;
         dkd_tb_pkg::fail($sformatf("bus-error interrupt %0d: no handler packet on context %0d", i, latency_ctx));
         continue;
       end
-      if (!local_rise_asleep) begin
+      if (latency_sleeping && !local_rise_asleep) begin
         latency_awake++;
         continue;
       end
+      if (!`MERGE_WAIT.first_issue_boosted[latency_ctx][first])
+        dkd_tb_pkg::fail($sformatf("bus-error interrupt %0d: first handler packet on context %0d issued without the boost",
+                                   i, latency_ctx));
       latency = `MERGE_WAIT.first_issue_cycles[latency_ctx][first] - local_rise_cycle;
       if (latency > latency_worst) begin
         latency_worst = latency;

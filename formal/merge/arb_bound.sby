@@ -2,9 +2,9 @@
 # four-context merge. dual: four requesters and two grants, the alu arbiter of the
 # two-context merge. The boost is a free input in every task. The bound counts every
 # free cycle that a requester loses, to boosted requesters as well. The reach tasks
-# cover the largest wait that the bound allows. The order tasks prove that a
-# requester without boost passes a boosted one only once it has starved, and that
-# boosted requesters pass each other only by age.
+# cover a wait of 16, where a requester starves and outranks the others. The order
+# tasks prove that a requester without boost passes a boosted one only once it has
+# starved, and that boosted requesters pass each other only by age.
 [tasks]
 single
 dual
@@ -17,9 +17,9 @@ order_dual
 single: mode prove
 dual: mode prove
 reach_single: mode cover
-reach_single: depth 40
+reach_single: depth 24
 reach_dual: mode cover
-reach_dual: depth 40
+reach_dual: depth 24
 order_single: mode prove
 order_dual: mode prove
 

@@ -109,10 +109,10 @@ module dkd_arb_prove #(
   endgenerate
 
 `ifdef DKD_ARB_COVER
-  // the bound is reached
+  // a requester reaches the wait at which it starves and outranks the others
   always @(posedge clk) begin
     if (!init_reg && rst_n) begin
-      cover (wait_reg[0] == Bound);
+      cover (wait_reg[0] == Starve);
     end
   end
 `endif

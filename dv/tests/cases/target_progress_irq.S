@@ -38,16 +38,19 @@ test_main:
   pkt "addi s5, x0, 0", "addi s6, x0, 0"
   pkt "addi s7, x0, 0"
 primary_loop:
-  pkt "addi s3, s3, 1", "addi s4, s4, 1", "dmac acc0, a1, a2", nop
-  pkt "addi s5, s5, 1", nop, "dmac acc0, a1, a2", nop
-  pkt nop, "addi s6, s6, 1", nop, nop
-  pkt "addi s2, s2, -1", "addi s7, s7, 1", "dmac acc0, a1, a2", "bne s2, x0, primary_loop"
+  pkt "addi s3, s3, 1", nop, "dmac acc0, a1, a2", nop
+  pkt nop, "addi s4, s4, 1", nop, nop
+  pkt "addi s2, s2, -1", nop, nop, "bne s2, x0, primary_loop"
   pkt nop, nop, nop, "sw x0, 0(s1)"
   pkt nop, nop, nop, "jal x0, test_pass"
 
-# contexts 1 and 2 at the highest priority, load/store work between entries
+# contexts 1 and 2 at the highest priority fill every slot kind, between
+# entries and in the first packet of each handler
 storm_main:
-  pkt "addi s5, x0, 0"
+  pkt "addi s5, x0, 0", "addi a3, x0, 3", "accclr acc0"
+  pkt "addi a4, x0, 7", "addi a1, x0, 0", "accclr acc1"
+  pkt "addi a2, x0, 0", "addi t1, x0, 0"
+  pkt "addi t2, x0, 0"
   li32 s0, storm_data
   li32 t0, storm_handler
   pkt "addi a0, x0, 15", nop, nop, "csrw mtvec, t0"
@@ -56,19 +59,19 @@ storm_main:
   pkt nop, nop, nop, "csrw mie, t0"
   pkt nop, nop, nop, "csrsi mstatus, MSTATUS_MIE"
 storm_loop:
-  pkt nop, nop, nop, "lw a1, 0(s0)"
-  pkt nop, nop, nop, "lw a2, 4(s0)"
-  pkt nop, nop, nop, "jal x0, storm_loop"
+  pkt "addi a1, a1, 1", "addi a2, a2, 1", "dmac acc0, a3, a4", "lw a5, 0(s0)"
+  pkt "addi a1, a1, 1", "addi a2, a2, 1", "dmac acc0, a3, a4", "jal x0, storm_loop"
 
   .balign 64
 storm_handler:
-  pkt nop, nop, nop, "lw t1, 8(s0)"
-  pkt "addi s5, s5, 1", nop, nop, "lw t2, 12(s0)"
-  pkt nop, nop, nop, "mret"
+  pkt "addi t1, t1, 1", "addi t2, t2, 1", "dmac acc1, a3, a4", "lw t3, 8(s0)"
+  pkt "addi s5, s5, 1", nop, nop, "mret"
 
-# context 3 at the lowest priority: load/store work, then a sleep in wfi
+# context 3 at the lowest priority: one operation of each kind per packet,
+# then a sleep in wfi
 waiter_main:
-  pkt "addi s6, x0, 0"
+  pkt "addi s6, x0, 0", "addi a1, x0, 5", "accclr acc0"
+  pkt "addi a2, x0, 9", "addi a3, x0, 0"
   li32 s0, storm_data
   li32 t0, waiter_handler
   pkt "addi a0, x0, 0", nop, nop, "csrw mtvec, t0"
@@ -77,8 +80,10 @@ waiter_main:
   pkt nop, nop, nop, "csrw mie, t0"
   pkt nop, nop, nop, "csrsi mstatus, MSTATUS_MIE"
 waiter_loop:
-  .rept 24
-  pkt nop, nop, nop, "lw a3, 0(s0)"
+  .rept 8
+  pkt "addi a3, a3, 1"
+  pkt nop, nop, "dmac acc0, a1, a2"
+  pkt nop, nop, nop, "lw a4, 4(s0)"
   .endr
   pkt nop, nop, nop, "wfi"
   pkt nop, nop, nop, "jal x0, waiter_loop"

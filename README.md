@@ -102,19 +102,23 @@ measured it. The targets are the customer's requirements.
 | Unit testbenches and top-level tests against the reference model | all pass | 86 passed, 0 failed | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir | `make test` (`checksum`, `sort`, `fir`) |
 | Lint and elaboration | clean | clean, 39,997 cells after flattening | `make lint elab` |
-| Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`target_irq_pri`, `target_irq_pri_bp`) |
-| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 16 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`) |
+| Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
+| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
+| Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
-| Longest wait of a ready secondary operation in free cycles | at most 32 | 22 | `make test` (`target_progress`, `target_progress_dma`) |
+| Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets | `make test` (`isolation`, `isolation_2`, `isolation_3`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
-| Aging bound, slots 2 and 3, handler priority free | at most 32 | 18, proved unbounded | `make formal` |
+| Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
 
-The latency tests take issue as retire minus four cycles, because nothing
-stalls after MG. The utilization test prints each kernel's per-slot rate when
+The latency and progress figures come from a checker bound to the merge unit
+(`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
+operation until it issues, counting the cycles in which its slot kind was free
+to secondaries, asserts that the count never passes 32, and records the first
+issue after every interrupt entry. The utilization test prints each kernel's per-slot rate when
 it runs alone before it measures the mix. The synthesis figures are before
 placement, and `syn/README.rst` has the full table.
 
@@ -141,23 +145,23 @@ found by a test, a proof or by reading.
 - `make synth` of the full top did not finish within the session, and the
   pipeline unit's synthesis did not either. The six units that finished meet
   2500 ps before placement.
-- The aging bound of 22 for the ALU pair with eight requesters is simulated
-  only. Its proof did not finish in 30 minutes.
-- The progress target can be exceeded when other secondaries are entered by
-  interrupts again and again during one wait, because nothing limits the rate
-  of entries.
+- The aging bound of 23 for the ALU pair with eight requesters is simulated
+  only, in the merge unit testbench. The proof covers four requesters.
+- The program that enters the other secondaries back to back during one wait
+  (`target_progress_irq`) keeps every wait far below the bound, also with the
+  earlier arbitration. The bound itself is shown by the merge unit testbench
+  and the proof.
 - A primary that runs a one-packet loop from the I-TCM holds off DMA to that
   bank for as long as it loops. This is specified, and software parks such a
   context in WFI.
-- Local interrupts (bus error, scheduler) do not give their handler's first
-  packet the highest secondary priority.
+- The scheduler local interrupt is not built, so only the bus-error local
+  interrupt is measured, and only on a secondary that spins in a one-packet
+  loop. No test has a bus error arrive while its context sleeps in WFI.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
 - The reference model makes a store visible to other contexts when it commits,
   while the design does so when it drains. Tests therefore pass flags between
   contexts through device memory.
-- The design has no documented issue probe, so the latency tests infer issue
-  from retire.
 - The Murphi model bounds the operations of each source to finish within five
   minutes, models one bank, and leaves out device accesses, FENCE, faults and
   interrupt flushes.
@@ -165,11 +169,7 @@ found by a test, a proof or by reading.
   `dv/mutants_enabled.txt`. Coverage and the proofs join CI once every unit of
   the architecture runs at the top level. Until then `make formal` and
   `make model` run outside CI.
-- Mutants 1.02 (I-TCM read-modify-write state compare, which the fetch
-  testbench stopped reaching once the first fetch after a redirect kept its
-  bank), 1.09 (return-stack pop in fetch, which changes prediction timing
-  only), 1.10 (trap unit hold sequence) and 1.20 (primary flag of a device
-  read) survive their tests, and no new test kills them yet. Mutants 1.24 and 2.01 are waived as
-  equivalent, with the reason in the table.
+- Mutants 1.24 and 2.01 are waived as equivalent, with the reason in the
+  table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
