@@ -4,12 +4,13 @@
 
 # calls and returns are all predicted, the returns from the return stack, so
 # a loop that calls a function which calls a leaf issues one packet per cycle
-# once trained. the two return addresses differ, so a return stack that
-# loses its place mispredicts. the loop is timed at two lengths and only the
-# difference is checked
+# once trained. a plain packet comes before each return and the two return
+# addresses differ, so a return stack that moves on any other packet
+# mispredicts. the loop is timed at two lengths and only the difference is
+# checked
 .equ SHORT_COUNT, 32
 .equ LONG_COUNT, 96
-.equ EXTRA_CYCLES, 5 * (LONG_COUNT - SHORT_COUNT)
+.equ EXTRA_CYCLES, 7 * (LONG_COUNT - SHORT_COUNT)
 .equ SLACK, 8
 
   .text
@@ -44,10 +45,12 @@ timed_body:
   pkt "sub a5, a4, a0", nop, nop, "jalr x0, 0(s1)"
 
 middle:
-  pkt "addi a2, a2, 1", nop, nop, "jal t0, leaf"
+  pkt nop, nop, nop, "jal t0, leaf"
+  pkt "addi a2, a2, 1"
   pkt nop, nop, nop, "jalr x0, 0(ra)"
 
 leaf:
-  pkt "addi a7, a7, 1", nop, nop, "jalr x0, 0(t0)"
+  pkt "addi a7, a7, 1"
+  pkt nop, nop, nop, "jalr x0, 0(t0)"
 
   test_end
