@@ -143,6 +143,11 @@ found by a test, a proof or by reading.
   region fault, the D-cache maintenance operations do nothing, read IDs 0 to 3
   and write IDs 4 to 7 are unused, and the master's write-back path is tested
   only by its unit testbench.
+- A primary that runs from the cacheable region shares the I-cache, its fills
+  and the read address channel with the secondaries and loses a fetch cycle to
+  each array write of their fills, so its timing depends on them. A missing
+  context is released only once its whole line is written, 10 cycles plus the
+  bus latency after the miss.
 - The MPU is not built, and its CSRs are illegal.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
