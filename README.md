@@ -119,8 +119,8 @@ The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
 operation until it issues, counting the cycles in which its slot kind was free
 to secondaries, asserts that the count never passes 32, and records the first
-issue after every interrupt entry. The utilization test prints each kernel's per-slot rate when
-it runs alone before it measures the mix. The synthesis figures are before
+issue after every interrupt entry. The utilization test prints each kernel's
+per-slot rate when it runs alone before it measures the mix. The synthesis figures are before
 placement, and `syn/README.rst` has the full table.
 
 ## Known issues
@@ -158,9 +158,11 @@ found by a test, a proof or by reading.
 - A primary that runs a one-packet loop from the I-TCM holds off DMA to that
   bank for as long as it loops. This is specified, and software parks such a
   context in WFI.
-- The scheduler local interrupt is not built, so only the bus-error local
-  interrupt is measured, and only on a secondary that spins in a one-packet
-  loop. No test has a bus error arrive while its context sleeps in WFI.
+- The latency of the scheduler local interrupt is not measured, because its
+  program (`thread_sched_irq`) is a known issue until the reference model runs
+  the thread operations. The bus-error interrupt is measured only on a
+  secondary that spins in a one-packet loop, and no test has a bus error
+  arrive while its context sleeps in WFI.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
 - The reference model makes a store visible to other contexts when it commits,
