@@ -40,7 +40,7 @@ I-TCM             ``0x0000_0000``   64 KB   fetch and the AXI slave. A core load
 D-TCM             ``0x0002_0000``   128 KB  core loads and stores and the AXI slave
 System registers  ``0x0004_0000``   64 KB   core loads and stores (device accesses) and APB
 Device            ``0x4000_0000``   1 GB    core loads and stores, uncached, through the AXI master
-Cacheable         ``0x8000_0000``   2 GB    core loads and stores through the D-cache, fetch faults
+Cacheable         ``0x8000_0000``   2 GB    fetch through the I-cache, core loads and stores through the D-cache
 ================= ================= ======= ===========================================================
 
 Every other address raises an access fault. The AXI slave uses the same
@@ -81,7 +81,8 @@ The primary's device read has the first claim on the read address channel.
 The D-cache, the I-cache and the secondary device reads take turns for the
 rest, in that order, starting after the last one served. A request presented
 on ``arvalid`` stays unchanged until it is accepted, so a primary read can
-wait behind one read already presented. Device writes go before write-backs,
+wait behind one read already presented. It also waits one cycle while a
+secondary device read is handed from the load/store unit to the master. Device writes go before write-backs,
 except that a write-back waiting while a device write is accepted goes next.
 A read response of SLVERR or DECERR gives a device load a precise
 load-access-fault trap (cause 5) and an I-cache fill a fetch bus error. A
@@ -128,7 +129,12 @@ first, and never wait for DMA or a secondary. DMA comes next when its turn bit
 is set or no secondary wants the bank, and the turn passes to the loser
 whenever DMA and a secondary compete, so in the cycles the primary leaves free
 DMA loses at most once in a row. Secondary drains and secondary loads take
-turns in the same way among themselves, round-robin over the contexts. A
+turns in the same way among themselves, round-robin over the contexts.
+A secondary read-modify-write whose word DMA has written between its read and
+its write starts again from its read. Once restarted, its write goes ahead of
+a DMA access to the same word, after the primary's accesses. DMA therefore
+restarts a secondary read-modify-write at most once, and a DMA access loses at
+most twice in a row in the cycles the primary leaves free. A
 secondary load that loses its bank is retried from WB. In the I-TCM DMA takes a bank in a cycle in
 which neither fetch port uses it. A primary that fetches from one I-TCM bank
 in every cycle, as a loop of a single packet does, holds off DMA to that bank
@@ -358,7 +364,10 @@ the enabled pending source routed to it with the highest priority above the
 context's threshold and above its current level, the lowest source number
 winning among equal priorities. The latency from the cycle in which a source
 is sampled to the issue of the handler's first packet is at most 14 cycles on
-the primary and 20 on a sleeping secondary, with the handler in the I-TCM.
+the primary and 20 on a sleeping secondary, with the handler in the I-TCM. The
+local interrupts (bus error, scheduler) are entered and given slots in the
+same way, and their latency counts from the cycle in which the local request
+rises.
 
 Reset
 -----
@@ -388,4 +397,13 @@ APB and core access to one system register in one cycle  the core access is serv
 Debug halt and an interrupt for one context              the interrupt entry is taken first if it is due at the
                                                          same boundary, and the halt stops at the handler
 LR.W reservation and a DMA or other-context store        the store clears the reservation, and SC.W fails
+A write by DMA, the D-cache or another bus master to     fetch keeps returning the old packet until the line is
+cacheable code that the I-cache holds                    replaced or invalidated. Software that writes code
+                                                         cleans the D-cache lines it wrote, waits for their
+                                                         write-backs with FENCE, and then runs IINVALALL or
+                                                         FENCE.I before the code is fetched
+IINVALALL or FENCE.I while I-cache fills are in flight   the fills complete on the bus but leave their lines
+                                                         invalid, and their contexts fetch again
+Two contexts miss on one line                            the second joins the fill of the first, and both are
+                                                         released when it ends
 ======================================================== =========================================================

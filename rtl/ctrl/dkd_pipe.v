@@ -87,6 +87,7 @@ module dkd_pipe (
     input  wire [          `DKD_NCTX*7-1:0] irq_code,
     input  wire [`DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio,
     output wire [            `DKD_NCTX-1:0] irq_ack,
+    output wire [            `DKD_NCTX-1:0] irq_entry,
     input  wire [            `DKD_NCTX-1:0] loc_buserr,
     input  wire [            `DKD_NCTX-1:0] loc_sched,
 
@@ -161,7 +162,10 @@ module dkd_pipe (
     input  wire                  item_write,
     input  wire [ `DKD_XLEN-1:0] item_wdata,
     output wire [ `DKD_XLEN-1:0] item_rdata,
-    output wire                  item_err
+    output wire                  item_err,
+
+    // fence.i or iinvalall committed
+    output wire ic_inval
 );
 
   localparam integer XLen = `DKD_XLEN;
@@ -788,6 +792,7 @@ module dkd_pipe (
       .loc_buserr(loc_buserr),
       .loc_sched(loc_sched),
       .irq_ack(irq_ack),
+      .irq_entry(irq_entry),
       .irq_hold(irq_hold),
       .ctx_state(ctx_state),
       .halt_req(halt_req),
@@ -878,7 +883,8 @@ module dkd_pipe (
       .rt_irq(rt_irq),
       .rt_div_we(rt_div_we),
       .rt_div_rd(rt_div_rd),
-      .rt_div_data(rt_div_data)
+      .rt_div_data(rt_div_data),
+      .ic_inval(ic_inval)
   );
 
   // context has a packet between rd and wb, in hold, waiting or with a csr update queued

@@ -203,6 +203,19 @@ module dkd_top (
   wire [                                3:0] itcm_dma_wstrb;
   wire                                       itcm_dma_rvalid;
   wire [                               31:0] itcm_dma_rdata;
+
+  // cache line reads
+  wire                                       ic_inval;
+  wire                                       ic_rd_valid;
+  wire                                       ic_rd_ready;
+  wire                                       ic_rd_slot;
+  wire [                               31:0] ic_rd_addr;
+  wire                                       line_beat_valid;
+  wire [                                2:0] line_beat_id;
+  wire [                                1:0] line_beat_index;
+  wire [                              127:0] line_beat_data;
+  wire                                       line_beat_err;
+  wire                                       line_beat_last;
   wire                                       dtcm_dma_req;
   wire                                       dtcm_dma_gnt;
   wire                                       dtcm_dma_we;
@@ -239,6 +252,7 @@ module dkd_top (
   wire [                    `DKD_NCTX*7-1:0] irq_code;
   wire [          `DKD_NCTX*`DKD_PRIO_W-1:0] irq_prio;
   wire [                      `DKD_NCTX-1:0] irq_ack;
+  wire [                      `DKD_NCTX-1:0] irq_entry;
   wire [                      `DKD_NCTX-1:0] irq_pending_any;
   wire [                      `DKD_NCTX-1:0] dbg_halt_req;
   wire [                      `DKD_NCTX-1:0] dbg_resume;
@@ -360,6 +374,17 @@ module dkd_top (
       .itcm_dma_wstrb    (itcm_dma_wstrb),
       .itcm_dma_rvalid   (itcm_dma_rvalid),
       .itcm_dma_rdata    (itcm_dma_rdata),
+      .ic_inval          (ic_inval),
+      .ic_rd_valid       (ic_rd_valid),
+      .ic_rd_ready       (ic_rd_ready),
+      .ic_rd_slot        (ic_rd_slot),
+      .ic_rd_addr        (ic_rd_addr),
+      .line_beat_valid   (line_beat_valid),
+      .line_beat_id      (line_beat_id),
+      .line_beat_index   (line_beat_index),
+      .line_beat_data    (line_beat_data),
+      .line_beat_err     (line_beat_err),
+      .line_beat_last    (line_beat_last),
       .mpu_fetch_addr    (mpu_fetch_addr),
       .mpu_fetch_fault   (mpu_fetch_fault)
   );
@@ -387,7 +412,7 @@ module dkd_top (
       .wb_busy           (wb_busy),
       .ctx_serial_busy   (ctx_serial_busy),
       .irq_hold          (irq_hold),
-      .irq_ack           (irq_ack),
+      .irq_entry         (irq_entry),
       .is_valid          (is_valid),
       .is_ctx            (is_ctx),
       .is_pos            (is_pos),
@@ -469,6 +494,7 @@ module dkd_top (
       .irq_code         (irq_code),
       .irq_prio         (irq_prio),
       .irq_ack          (irq_ack),
+      .irq_entry        (irq_entry),
       .loc_buserr       (loc_buserr),
       .loc_sched        (loc_sched),
       .ctx_state        (ctx_state),
@@ -505,6 +531,7 @@ module dkd_top (
       .ctx_priv         (ctx_priv),
       .cnt_retire_pkt   (cnt_retire_pkt),
       .cnt_retire_ops   (cnt_retire_ops),
+      .ic_inval         (ic_inval),
       .mpu_fetch_addr   (mpu_fetch_addr),
       .mpu_fetch_fault  (mpu_fetch_fault),
       .mpu_data_addr    (mpu_data_addr),
@@ -768,7 +795,7 @@ module dkd_top (
   assign dbg_bus_err    = dbg_read_done ? drr_err : dwr_err;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // the cache ports stay idle until the caches are connected
+  // the d-cache ports stay idle until the d-cache is connected
   dkd_axi_master u_axi_master (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -796,20 +823,20 @@ module dkd_top (
       .dwr_ctx         (dwr_ctx),
       .dwr_debug       (bus_dwr_debug),
       .dwr_err         (dwr_err),
-      .ic_rd_valid     (1'b0),
-      .ic_rd_ready     (),
-      .ic_rd_slot      (1'b0),
-      .ic_rd_addr      (32'd0),
+      .ic_rd_valid     (ic_rd_valid),
+      .ic_rd_ready     (ic_rd_ready),
+      .ic_rd_slot      (ic_rd_slot),
+      .ic_rd_addr      (ic_rd_addr),
       .dc_rd_valid     (1'b0),
       .dc_rd_ready     (),
       .dc_rd_mshr      (2'd0),
       .dc_rd_addr      (32'd0),
-      .line_beat_valid (),
-      .line_beat_id    (),
-      .line_beat_index (),
-      .line_beat_data  (),
-      .line_beat_err   (),
-      .line_beat_last  (),
+      .line_beat_valid (line_beat_valid),
+      .line_beat_id    (line_beat_id),
+      .line_beat_index (line_beat_index),
+      .line_beat_data  (line_beat_data),
+      .line_beat_err   (line_beat_err),
+      .line_beat_last  (line_beat_last),
       .dc_wb_valid     (1'b0),
       .dc_wb_ready     (),
       .dc_wb_tag       (2'd0),
