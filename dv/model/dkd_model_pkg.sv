@@ -291,6 +291,8 @@ package dkd_model_pkg;
     bit [39:0] acc[NCTX][4];
     bit [31:0] pc[NCTX];
     bit [1:0] priv[NCTX];
+    bit [31:0] mpu_addr[NCTX][16];
+    bit [31:0] mpu_cfg[NCTX][16];
     int state[NCTX];
     bit [31:0] mstatus[NCTX];
     bit [31:0] mie[NCTX];
@@ -361,6 +363,10 @@ package dkd_model_pkg;
         foreach (acc[c][a]) acc[c][a] = 40'h0;
         pc[c] = (c == 0) ? boot_addr : 32'h0;
         priv[c] = PRIV_M;
+        foreach (mpu_addr[c][n]) begin
+          mpu_addr[c][n] = 0;
+          mpu_cfg[c][n] = 0;
+        end
         state[c] = (c == 0) ? (boot_run ? ST_RUN : ST_HALT) : ST_FREE;
         mstatus[c] = 0;
         mie[c] = 0;
@@ -535,8 +541,25 @@ package dkd_model_pkg;
       irq_prev = src;
     endfunction
 
+    // memory protection: the lowest enabled matching region decides, m mode sees locked ones only,
+    // and no match is allowed in m mode alone. perm is 0 read, 1 write, 2 execute
+    function bit mpu_allows(int c, bit [31:0] addr, int perm);
+      for (int n = 0; n < 16; n++) begin
+        bit [31:0] cfg = mpu_cfg[c][n];
+        if (!cfg[3] || (priv[c] == PRIV_M && !cfg[4])) continue;
+        if (addr[31:5] < mpu_addr[c][n][31:5] || addr[31:5] > cfg[31:5]) continue;
+        return cfg[perm];
+      end
+      return priv[c] == PRIV_M;
+    endfunction
+
+    function bit csr_mpu(bit [11:0] n);
+      return n[11:4] == 8'h7D || n[11:4] == 8'h7E;
+    endfunction
+
     // csr access rules
     function bit csr_exists(bit [11:0] n);
+      if (csr_mpu(n)) return 1;
       case (n)
         CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MSCRATCH, CSR_MEPC, CSR_MCAUSE, CSR_MTVAL, CSR_MIP,
         CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH, CSR_CYCLE, CSR_INSTRET, CSR_CYCLEH,
@@ -582,6 +605,8 @@ package dkd_model_pkg;
           return (c == 0) ? 32'd1 : 32'd0;
         end
         default: begin
+          if (n[11:4] == 8'h7D) return mpu_addr[c][n[3:0]];
+          if (n[11:4] == 8'h7E) return mpu_cfg[c][n[3:0]];
           // mip and the cycle counters follow the clock, not the program
           free = 1;
           return 32'h0;
@@ -595,6 +620,11 @@ package dkd_model_pkg;
         CSR_MIE: mie[c] = v & MIE_MASK;
         CSR_MTVEC: mtvec[c] = {v[31:4], 2'b00, (v[1:0] == 2'b01) ? 2'b01 : 2'b00};
         CSR_MSCRATCH: mscratch[c] = v;
+        default: begin
+          // a locked region ignores writes to both of its csrs
+          if (n[11:4] == 8'h7D && !mpu_cfg[c][n[3:0]][4]) mpu_addr[c][n[3:0]] = {v[31:5], 5'd0};
+          if (n[11:4] == 8'h7E && !mpu_cfg[c][n[3:0]][4]) mpu_cfg[c][n[3:0]] = v;
+        end
         CSR_MEPC: mepc[c] = {v[31:4], 4'h0};
         CSR_MCAUSE: mcause[c] = v;
         CSR_MTVAL: mtval[c] = v;
@@ -713,7 +743,7 @@ package dkd_model_pkg;
           if (rd != 0 || rs2 != 0) return 0;
           case (f7)
             7'd0, 7'd1, 7'd2: return lspos;
-            7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0;
+            7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0 && priv[c] == PRIV_M;
             default: return 0;
           endcase
         end
@@ -840,7 +870,7 @@ package dkd_model_pkg;
       if (state[c] == ST_FREE) err = $sformatf("context %0d retired a packet while free", c);
 
       // fetch
-      if (!fetch_ok(p)) return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (!fetch_ok(p) || !mpu_allows(c, p, 2)) return trap_entry(c, r, EXC_INSN_FAULT, p);
       for (int k = 0; k < 4; k++) begin
         op[k] = fetch_word(p + 4 * k);
         if (p < CACHE_BASE && !itcm_loaded[int'(p[15:2])+k])
@@ -962,6 +992,10 @@ package dkd_model_pkg;
               trap3 = 1;
               cause3 = EXC_LOAD_MISALIGN;
               tval3 = addr;
+            end else if (!mpu_allows(c, addr, 0)) begin
+              trap3 = 1;
+              cause3 = EXC_LOAD_FAULT;
+              tval3 = addr;
             end else begin
               case (reg_kind)
                 REGION_DTCM: begin
@@ -1011,7 +1045,7 @@ package dkd_model_pkg;
               trap3 = 1;
               cause3 = EXC_STORE_MISALIGN;
               tval3 = addr;
-            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE) begin
+            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE || !mpu_allows(c, addr, 1)) begin
               trap3 = 1;
               cause3 = EXC_STORE_FAULT;
               tval3 = addr;
@@ -1031,7 +1065,7 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_STORE_MISALIGN;
                 tval3 = addr;
-              end else if (region_of(addr) != REGION_DTCM) begin
+              end else if (region_of(addr) != REGION_DTCM || !mpu_allows(c, addr, 1)) begin
                 trap3 = 1;
                 cause3 = EXC_STORE_FAULT;
                 tval3 = addr;
@@ -1051,7 +1085,7 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_LOAD_MISALIGN;
                 tval3 = addr;
-              end else if (region_of(addr) != REGION_DTCM) begin
+              end else if (region_of(addr) != REGION_DTCM || !mpu_allows(c, addr, 0)) begin
                 trap3 = 1;
                 cause3 = EXC_LOAD_FAULT;
                 tval3 = addr;
@@ -1090,6 +1124,15 @@ package dkd_model_pkg;
                 default: csr_new = csr_old & ~b;
               endcase
               csr_we = csr_writes(op3);
+            end
+          end
+
+          // cache maintenance by address is checked as a store
+          7'h7B: begin
+            if (op3[31:25] < 7'd4 && !mpu_allows(c, a, 1)) begin
+              trap3 = 1;
+              cause3 = EXC_STORE_FAULT;
+              tval3 = a;
             end
           end
 

@@ -91,7 +91,10 @@ worker_wait:
   pkt nop, nop, nop, "csrr a0, prio"
   check_eq a0, 9
 
-# u mode with mie set by the return: the counter shadows read, mhartid traps
+# u mode with mie set by the return: the counter shadows read, mhartid traps.
+# region 15 opens the whole address space to u mode
+  pkt "addi t0, x0, -17", nop, nop, "csrw 0x7DF, x0"
+  pkt nop, nop, nop, "csrw 0x7EF, t0"
   li32 t0, worker_user
   pkt nop, nop, nop, "csrw mepc, t0"
   li32 t0, MSTATUS_MPP

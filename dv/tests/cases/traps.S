@@ -209,7 +209,10 @@ after_fetch_fault:
 after_fetch_dtcm:
   expect_trap CAUSE_INSN_FAULT, DKD_DTCM_BASE, DKD_DTCM_BASE
 
-# user mode: ecall, csr and mret restrictions, then back to m mode
+# user mode: ecall, csr and mret restrictions, then back to m mode. region 15
+# opens the whole address space to u mode
+  pkt "addi s8, x0, -17", nop, nop, "csrw 0x7DF, x0"
+  pkt nop, nop, nop, "csrw 0x7EF, s8"
   li32 s8, MSTATUS_MPP
   pkt nop, nop, nop, "csrc mstatus, s8"
   li32 s8, user_code

@@ -260,10 +260,10 @@ module tb_apb_regs;
   assign item_rdata = item_valid ? item_value(int'(item_ctx), item_sel) : 32'h0;
 
   always @(posedge clk) begin
-    if (item_valid && state[item_ctx] != `DKD_CST_HALT) begin
+    if (rst_n && item_valid && state[item_ctx] != `DKD_CST_HALT) begin
       $fatal(1, "item access to context %0d that is not halted", item_ctx);
     end
-    if (item_write) begin
+    if (rst_n && item_write) begin
       if (!item_exists(item_sel)) $fatal(1, "write of item %h that does not exist", item_sel);
       if (item_sel != 16'h0 && item_sel != 16'h1F14) items[item_ctx][int'(item_sel)] <= item_wdata;
       n_item_writes++;
