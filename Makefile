@@ -116,6 +116,16 @@ $(BUILD)/tests/randiso_%.S: $(SCRIPTS)/randgen.py
 	@mkdir -p $(@D)
 	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device -o $@
 
+# four contexts with create, join and exit, and the same with a primary off
+# the bus
+$(BUILD)/tests/randthr_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --threads -o $@
+
+$(BUILD)/tests/randthriso_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --threads --no-primary-device -o $@
+
 $(BUILD)/tests/rand%.elf: $(BUILD)/tests/rand%.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
 	$(CROSS)gcc $(ASM_FLAGS) -o $@ $<
 

@@ -45,17 +45,17 @@ that none does yet.
      - A divide whose packet is flushed still writes its destination, or writes into a new thread after exit.
      - data corruption
      - A divide carries its packet identity and is cancelled when the packet does not commit or the context exits.
-     - ``div_flush``, ``div_flush_bp`` (exit not built)
+     - ``div_flush``, ``div_flush_bp``, ``review_r6``
    * - R7
      - Secondaries that create and join with no free context wait forever while the primary runs.
      - hang
      - The scheduler wakes joiners of queued threads with a local interrupt when no context can free.
-     - not built (scheduler thread operations)
+     - ``review_r7``
    * - R8
      - A joiner reads results still in the exiting thread's store buffer.
      - data corruption
      - Create and exit wait for an empty store buffer and every device write response.
-     - not built (scheduler thread operations)
+     - ``review_r8``, ``review_r8_bp``
    * - R9
      - A predicted-taken packet costs a bubble because the BTB is a one-cycle RAM.
      - target missed
@@ -105,5 +105,5 @@ that none does yet.
      - Join returns at once when the target sleeps in WFI, is halted or sleeps in its own join.
      - data corruption
      - Join sleeps while the target is queued or holds a context in any state, and returns at once only for an exited or unknown identifier.
-     - not built (scheduler thread operations)
+     - ``review_r18``
 

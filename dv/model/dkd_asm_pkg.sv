@@ -215,6 +215,14 @@ package dkd_asm_pkg;
     return r_type(funct7, 5'd0, rs1, 3'b011, 5'd0, 7'h7B);
   endfunction
 
+  function automatic bit [31:0] tcreate(bit [4:0] rd, bit [4:0] entry, bit [4:0] arg, bit [3:0] base_prio);
+    return r_type({3'b000, base_prio}, arg, entry, 3'b000, rd, 7'h7B);
+  endfunction
+
+  function automatic bit [31:0] tjoin(bit [4:0] rs1);
+    return r_type(7'd0, 5'd0, rs1, 3'b001, 5'd0, 7'h7B);
+  endfunction
+
   function automatic bit [31:0] texit();
     return r_type(7'd0, 5'd0, 5'd0, 3'b010, 5'd0, 7'h7B);
   endfunction

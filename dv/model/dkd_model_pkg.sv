@@ -80,6 +80,11 @@ package dkd_model_pkg;
   // a level source counts as pending at entry if it was high this recently
   localparam int IRQ_LEVEL_WINDOW = 32;
 
+  // a load of one context may or may not see another context's d-tcm write
+  // made this many cycles or fewer before the load retired, because the
+  // load read its bank a few cycles before its retire event
+  localparam int DRAIN_WINDOW = 4;
+
   typedef struct packed {
     bit [31:0] pc;
     bit [31:0] next_pc;
@@ -87,6 +92,7 @@ package dkd_model_pkg;
     bit irq;
     bit [31:0] cause;
     bit [31:0] tval;
+    bit next_free;
     bit [3:0] we;
     bit [3:0] wfree;
     bit [3:0][4:0] rd;
@@ -115,13 +121,40 @@ package dkd_model_pkg;
     bit [31:0] pc;
     bit [4:0] rd;
     bit [31:0] data;
+    bit [31:0] old;
   } div_result_t;
+
+  typedef struct packed {
+    bit [7:0] tid;
+    bit [31:0] entry;
+    bit [31:0] arg;
+    bit [3:0] prio;
+    bit [1:0] priv;
+  } thread_t;
+
+  localparam int READY_DEPTH = 16;
 
   typedef struct packed {
     bit [31:0] lo;
     bit [31:0] hi;
     bit [1:0] resp;
   } err_window_t;
+
+  typedef struct packed {
+    bit [31:0] pc;
+    bit [31:0] addr;
+    bit [3:0] strb;
+    bit [31:0] lanes;
+    bit dtcm;
+  } store_entry_t;
+
+  // one write into the shared d-tcm image, with the word as it was before
+  typedef struct {
+    longint cycle;
+    int ctx;
+    int word;
+    bit [31:0] old_word;
+  } dtcm_write_t;
 
   // arithmetic helpers
   function automatic bit [31:0] sat32(longint v);
@@ -249,7 +282,7 @@ package dkd_model_pkg;
 
   function automatic bit sys_offset_mapped(bit [15:0] offset);
     bit [15:0] w = {offset[15:2], 2'b00};
-    if (w <= 16'h0014) return 1;
+    if (w <= 16'h0018) return 1;
     if (w == 16'h0100 || (w >= 16'h0108 && w <= 16'h0140)) return 1;
     if (w >= 16'h1000 && w <= 16'h10FC) return 1;
     if (w == 16'h1100 || w == 16'h1104) return 1;
@@ -302,7 +335,16 @@ package dkd_model_pkg;
     bit level_known[NCTX];
     bit resv_valid[NCTX];
     bit [31:0] resv_addr[NCTX];
+    bit resv_maybe[NCTX];
+    longint resv_cleared[NCTX];
     bit [1:0] primary;
+
+    // committed stores that have not drained, and recent d-tcm writes. The
+    // testbench drains them in the design's order, and without it a store
+    // drains when its packet commits
+    bit drain_on_commit = 1;
+    store_entry_t sb[NCTX][$];
+    dtcm_write_t dtcm_writes[$];
 
     // system register mirror
     bit [31:0] intc_cfg[64];
@@ -324,6 +366,18 @@ package dkd_model_pkg;
     longint dev_store_count[NCTX];
     div_result_t div_queue[NCTX][$];
 
+    // thread scheduler. A context started by the host has an identifier the
+    // model does not know
+    bit [7:0] tid[NCTX];
+    bit tid_known[NCTX];
+    bit [7:0] last_tid;
+    bit [7:0] join_target[NCTX];
+    thread_t ready[$];
+    longint sched_cond_cycle;
+    longint creates;
+    longint exits;
+    longint joins_slept;
+
     // without a bus model the device region is plain memory held here
     bit standalone = 0;
     bit [7:0] device_bytes[bit [31:0]];
@@ -338,6 +392,7 @@ package dkd_model_pkg;
     longint traps[NCTX];
     longint irqs[NCTX];
     longint free_values;
+    longint older_views;
     longint empty_skipped;
 
     function new();
@@ -359,6 +414,9 @@ package dkd_model_pkg;
         pc[c] = (c == 0) ? boot_addr : 32'h0;
         priv[c] = PRIV_M;
         state[c] = (c == 0) ? (boot_run ? ST_RUN : ST_HALT) : ST_FREE;
+        tid[c] = (c == 0) ? 8'd1 : 8'd0;
+        tid_known[c] = 1;
+        join_target[c] = 0;
         mstatus[c] = 0;
         mie[c] = 0;
         mtvec[c] = 0;
@@ -372,6 +430,9 @@ package dkd_model_pkg;
         level_known[c] = 1;
         resv_valid[c] = 0;
         resv_addr[c] = 0;
+        resv_maybe[c] = 0;
+        resv_cleared[c] = -1000;
+        sb[c].delete();
         thresh[c] = 0;
         dev_stores[c].delete();
         dev_store_count[c] = 0;
@@ -389,7 +450,15 @@ package dkd_model_pkg;
       foreach (irq_edges[n]) irq_edges[n] = 0;
       foreach (irq_last_high[n]) irq_last_high[n] = -1000;
       dev_reads.delete();
+      dtcm_writes.delete();
+      ready.delete();
+      last_tid = 1;
+      sched_cond_cycle = -1000;
+      creates = 0;
+      exits = 0;
+      joins_slept = 0;
       free_values = 0;
+      older_views = 0;
       empty_skipped = 0;
     endfunction
 
@@ -430,6 +499,80 @@ package dkd_model_pkg;
         if (resv_valid[c] && resv_addr[c][31:4] == addr[31:4]) resv_valid[c] = 0;
     endfunction
 
+    // a core write into the shared d-tcm image, a drain or a successful sc.w
+    function void dtcm_store(int c, bit [31:0] addr, bit [3:0] strb, bit [31:0] lanes, longint cycle);
+      dtcm_write_t w;
+      if (!drain_on_commit) begin
+        w.cycle = cycle;
+        w.ctx = c;
+        w.word = int'(addr[16:2]);
+        w.old_word = dtcm[addr[16:2]];
+        dtcm_writes.push_back(w);
+        while (dtcm_writes[0].cycle < cycle - 64) void'(dtcm_writes.pop_front());
+      end
+      dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], lanes, strb);
+      dtcm_valid[addr[16:2]] |= strb;
+      for (int o = 0; o < NCTX; o++)
+        if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) begin
+          resv_valid[o] = 0;
+          resv_cleared[o] = cycle;
+        end
+    endfunction
+
+    // the oldest committed store of context c has left its buffer
+    function string drain(int c, longint cycle);
+      store_entry_t e;
+      if (sb[c].size() == 0) return $sformatf("context %0d drained a store while the model holds none committed", c);
+      e = sb[c].pop_front();
+      if (e.dtcm) dtcm_store(c, e.addr, e.strb, e.lanes, cycle);
+      return "";
+    endfunction
+
+    // a d-tcm word as context c sees it, its own buffered stores over a shared value
+    function bit [31:0] own_view(int c, int word, bit [31:0] shared);
+      bit [31:0] v = shared;
+      foreach (sb[c][i])
+        if (sb[c][i].dtcm && int'(sb[c][i].addr[16:2]) == word) v = strobe_merge(v, sb[c][i].lanes, sb[c][i].strb);
+      return v;
+    endfunction
+
+    function bit [3:0] own_known(int c, int word);
+      bit [3:0] known = dtcm_valid[word];
+      foreach (sb[c][i]) if (sb[c][i].dtcm && int'(sb[c][i].addr[16:2]) == word) known |= sb[c][i].strb;
+      return known;
+    endfunction
+
+    // every value a load of context c retiring now can have read, newest first
+    function void dtcm_views(int c, int word, ref bit [31:0] views[$]);
+      views.delete();
+      views.push_back(own_view(c, word, dtcm[word]));
+      for (int i = dtcm_writes.size() - 1; i >= 0 && dtcm_writes[i].cycle >= now - DRAIN_WINDOW; i--)
+        if (dtcm_writes[i].word == word && dtcm_writes[i].ctx != c)
+          views.push_back(own_view(c, word, dtcm_writes[i].old_word));
+    endfunction
+
+    function bit granule_written(int c, bit [31:0] addr, longint since);
+      for (int i = dtcm_writes.size() - 1; i >= 0 && dtcm_writes[i].cycle >= since; i--)
+        if (dtcm_writes[i].ctx != c && (dtcm_writes[i].word >> 2) == int'(addr[16:4])) return 1;
+      return 0;
+    endfunction
+
+    // a d-tcm load of context c, taking an older view only when the design returned it
+    function bit [31:0] dtcm_load(int c, retire_t obs, bit [4:0] rd, bit [31:0] addr, bit [2:0] f3, inout string err);
+      bit [31:0] views[$];
+      bit [3:0] mask = load_mask(addr[1:0], f3);
+      dtcm_views(c, int'(addr[16:2]), views);
+      if ((own_known(c, int'(addr[16:2])) & mask) != mask)
+        err = $sformatf("load of D-TCM bytes at %08x that were never written", addr);
+      if (obs.we[3] && obs.rd[3] == rd)
+        foreach (views[i])
+          if (load_extend(views[i], addr[1:0], f3) == obs.wdata[3]) begin
+            if (i != 0) older_views++;
+            return obs.wdata[3];
+          end
+      return load_extend(views[0], addr[1:0], f3);
+    endfunction
+
     function void add_err_window(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
       err_window_t w;
       w.lo = lo;
@@ -449,11 +592,13 @@ package dkd_model_pkg;
     endfunction
 
     function void halt(int c);
+      if (state[c] == ST_FREE) tid_known[c] = 0;
       state[c] = ST_HALT;
     endfunction
 
     function void resume(int c);
       state[c] = ST_RUN;
+      settle(c);
     endfunction
 
     function void sys_write(bit [15:0] offset, bit [31:0] data, bit [3:0] strb);
@@ -485,6 +630,7 @@ package dkd_model_pkg;
     // value of a system register, or free = 1 when it depends on timing
     function bit [31:0] sys_read(int c, bit [15:0] offset, output bit free);
       bit [15:0] w = {offset[15:2], 2'b00};
+      bit [31:0] states;
       free = 0;
       case (w)
         16'h0000: return SYS_ID_VALUE;
@@ -494,9 +640,21 @@ package dkd_model_pkg;
         16'h0010: begin
           // other contexts change state on their own time unless they were never started
           for (int o = 0; o < NCTX; o++) if (o != c && state[o] != ST_FREE) free = 1;
-          return ST_RUN << (4 * c);
+          states = 0;
+          for (int o = 0; o < NCTX; o++) states[4*o+:3] = 3'((o == c) ? ST_RUN : state[o]);
+          return states;
         end
-        16'h0014: return 32'h0;
+        16'h0014: begin
+          for (int o = 0; o < NCTX; o++) if (o != c && state[o] != ST_FREE) free = 1;
+          return ready.size();
+        end
+        16'h0018: begin
+          for (int o = 0; o < NCTX; o++) begin
+            if (o != c && state[o] != ST_FREE) free = 1;
+            if (!tid_known[o]) free = 1;
+          end
+          return {tid[3], tid[2], tid[1], tid[0]};
+        end
         16'h0100: return {31'd0, cnt_enable};
         default: ;
       endcase
@@ -513,6 +671,7 @@ package dkd_model_pkg;
         if (src[n]) irq_last_high[n] = cycle;
       end
       irq_prev = src;
+      if (sched_condition()) sched_cond_cycle = cycle;
     endfunction
 
     // csr access rules
@@ -558,8 +717,8 @@ package dkd_model_pkg;
           return {24'd0, level[c]};
         end
         CSR_TID: begin
-          free = (c != 0);
-          return (c == 0) ? 32'd1 : 32'd0;
+          free = !tid_known[c];
+          return {24'd0, tid[c]};
         end
         default: begin
           // mip and the cycle counters follow the clock, not the program
@@ -688,12 +847,21 @@ package dkd_model_pkg;
           return lspos;
         end
         7'h7B: begin
-          // thread operations are illegal in this release
-          if (f3 != 3'b011) return 0;
-          if (rd != 0 || rs2 != 0) return 0;
-          case (f7)
-            7'd0, 7'd1, 7'd2: return lspos;
-            7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0;
+          case (f3)
+            3'b000: begin
+              writes = 1;
+              return lspos && f7[6:4] == 0;
+            end
+            3'b001: return lspos && rd == 0 && rs2 == 0 && f7 == 0;
+            3'b010: return lspos && op[31:15] == 0 && rd == 0;
+            3'b011: begin
+              if (rd != 0 || rs2 != 0) return 0;
+              case (f7)
+                7'd0, 7'd1, 7'd2: return lspos;
+                7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0;
+                default: return 0;
+              endcase
+            end
             default: return 0;
           endcase
         end
@@ -787,7 +955,6 @@ package dkd_model_pkg;
       bit [31:0] xs[32];
       bit writes[4];
       bit [31:0] value[4];
-      bit illegal;
       bit is_div;
       bit [31:0] op3, a, b, addr, target, npc, word, csr_old, csr_new;
       bit [6:0] opc3;
@@ -800,7 +967,8 @@ package dkd_model_pkg;
       bit [2:0] store_size;
       bit csr_we;
       bit [11:0] csr_num;
-      bit do_mret, do_wfi, do_lr, do_sc, sc_ok;
+      bit do_mret, do_wfi, do_lr, do_sc, sc_ok, sc_write;
+      bit do_create, do_join, do_exit;
       bit free;
       bit [1:0] resp;
       bit [2:0] lsize;
@@ -818,6 +986,8 @@ package dkd_model_pkg;
       r.pc = p;
 
       if (state[c] == ST_FREE) err = $sformatf("context %0d retired a packet while free", c);
+      if (state[c] == ST_JOIN)
+        err = $sformatf("context %0d retired a packet while asleep in a join on thread %0d", c, join_target[c]);
 
       // fetch
       if (p >= ITCM_BASE + ITCM_SIZE) return trap_entry(c, r, EXC_INSN_FAULT, p);
@@ -826,17 +996,7 @@ package dkd_model_pkg;
         if (!itcm_loaded[int'(p[15:2])+k]) err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
       end
 
-      // packet legality
-      illegal = 0;
-      for (int k = 0; k < 4; k++) begin
-        writes[k] = 0;
-        if (op[k] != NOP && !op_legal(c, op[k], k, writes[k])) illegal = 1;
-        if (op[k][11:7] == 0) writes[k] = 0;
-      end
-      for (int i = 0; i < 4; i++)
-        for (int j = i + 1; j < 4; j++)
-          if (op[i] != NOP && op[j] != NOP && writes[i] && writes[j] && op[i][11:7] == op[j][11:7]) illegal = 1;
-      if (illegal) return trap_entry(c, r, EXC_ILLEGAL, 0);
+      if (packet_illegal(c, op, writes)) return trap_entry(c, r, EXC_ILLEGAL, 0);
 
       xs = x[c];
       xs[0] = 0;
@@ -914,6 +1074,10 @@ package dkd_model_pkg;
       do_lr = 0;
       do_sc = 0;
       sc_ok = 0;
+      sc_write = 0;
+      do_create = 0;
+      do_join = 0;
+      do_exit = 0;
 
       if (op3 != NOP) begin
         case (opc3)
@@ -941,11 +1105,7 @@ package dkd_model_pkg;
               tval3 = addr;
             end else begin
               case (reg_kind)
-                REGION_DTCM: begin
-                  value[3] = load_extend(dtcm[addr[16:2]], addr[1:0], f3);
-                  if ((dtcm_valid[addr[16:2]] & load_mask(addr[1:0], f3)) != load_mask(addr[1:0], f3))
-                    err = $sformatf("load of D-TCM bytes at %08x that were never written", addr);
-                end
+                REGION_DTCM: value[3] = dtcm_load(c, obs, op3[11:7], addr, f3, err);
                 REGION_SYS: begin
                   if (!sys_offset_mapped(addr[15:0])) begin
                     trap3 = 1;
@@ -1014,13 +1174,18 @@ package dkd_model_pkg;
                 tval3 = addr;
               end else begin
                 sc_ok = resv_valid[c] && resv_addr[c][31:4] == addr[31:4];
-                value[3] = sc_ok ? 32'd0 : 32'd1;
-                if (sc_ok) begin
-                  store = 1;
-                  store_addr = addr;
-                  store_size = 3'b010;
-                  store_data = b;
+                // a write of another context close to the sc.w may have come after its check
+                if (resv_addr[c][31:4] == addr[31:4] && obs.we[3] && obs.rd[3] == op3[11:7] &&
+                    ((resv_valid[c] && resv_maybe[c]) || (!resv_valid[c] && resv_cleared[c] >= now - DRAIN_WINDOW)) &&
+                    obs.wdata[3] <= 1) begin
+                  if (sc_ok != (obs.wdata[3] == 0)) older_views++;
+                  sc_ok = (obs.wdata[3] == 0);
                 end
+                if (sb[c].size() != 0) err = $sformatf("SC.W retired with %0d stores of its context not drained", sb[c].size());
+                value[3] = sc_ok ? 32'd0 : 32'd1;
+                sc_write = sc_ok;
+                store_addr = addr;
+                store_data = b;
               end
             end else begin
               do_lr = 1;
@@ -1032,8 +1197,29 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_LOAD_FAULT;
                 tval3 = addr;
-              end else value[3] = dtcm[addr[16:2]];
+              end else value[3] = dtcm_load(c, obs, op3[11:7], addr, 3'b010, err);
             end
+          end
+
+          7'h0F: begin
+            if (f3 == 3'b000 && sb[c].size() != 0)
+              err = $sformatf("FENCE retired with %0d stores of its context not drained", sb[c].size());
+          end
+
+          7'h7B: begin
+            do_create = (f3 == 3'b000);
+            do_join = (f3 == 3'b001);
+            do_exit = (f3 == 3'b010);
+            if (do_create && a[3:0] != 0) begin
+              trap3 = 1;
+              cause3 = EXC_INSN_MISALIGN;
+              tval3 = a;
+            end
+            if ((do_create || do_exit) && sb[c].size() != 0)
+              err = $sformatf("%s retired with %0d stores of its context not drained", do_create ? "TCREATE" : "TEXIT",
+                              sb[c].size());
+            if (do_join && join_live(c, a))
+              err = $sformatf("TJOIN on thread %0d retired while that thread is queued or holds a context", a);
           end
 
           7'h73: begin
@@ -1051,7 +1237,7 @@ package dkd_model_pkg;
             end else begin
               csr_num = op3[31:20];
               csr_old = csr_read(c, csr_num, free);
-              if (free) begin
+              if (free && !standalone) begin
                 r.wfree[3] = 1;
                 csr_old = obs.wdata[3];
                 if (csr_num == CSR_LEVEL) begin
@@ -1075,18 +1261,19 @@ package dkd_model_pkg;
       end
 
       if (trap3) return trap_entry(c, r, cause3, tval3);
+      if (do_create) value[3] = {24'd0, create(c, a, b, op3[28:25])};
 
       // commit
       for (int k = 0; k < 4; k++) begin
         if (op[k] == NOP || !writes[k]) continue;
         if (k == 2 && is_div) begin
-          div_queue[c].push_back('{pc: p, rd: op[k][11:7], data: value[k]});
+          div_queue[c].push_back('{pc: p, rd: op[k][11:7], data: value[k], old: xs[op[k][11:7]]});
           x[c][op[k][11:7]] = value[k];
           continue;
         end
         r.we[k] = 1;
         r.rd[k] = op[k][11:7];
-        if (r.wfree[k]) begin
+        if (r.wfree[k] && !standalone) begin
           if (!(k == 3 && opc3 == 7'h73)) value[k] = obs.wdata[k];
           free_values++;
         end
@@ -1097,9 +1284,11 @@ package dkd_model_pkg;
       if (r.acc_we) acc[c][r.acc] = r.acc_data;
 
       if (store) commit_store(c, p, store_addr, store_size, store_data);
+      if (sc_write) dtcm_store(c, store_addr, 4'hF, store_data, now);
       if (do_lr) begin
         resv_valid[c] = 1;
         resv_addr[c] = addr;
+        resv_maybe[c] = granule_written(c, addr, now - DRAIN_WINDOW);
       end
       if (do_sc) resv_valid[c] = 0;
 
@@ -1117,14 +1306,166 @@ package dkd_model_pkg;
       pc[c] = npc;
       r.next_pc = npc;
       retired[c]++;
+
+      // where an exiting context goes next is the scheduler's business
+      if (do_exit) begin
+        r.next_free = 1;
+        exit_thread(c);
+      end
+      settle(c);
       return r;
     endfunction
 
     // a packet of four canonical nops is passed over without a retire event
-    function bit packet_empty(int c);
-      if (pc[c] >= ITCM_BASE + ITCM_SIZE) return 0;
-      for (int k = 0; k < 4; k++) if (itcm[int'(pc[c][15:2])+k] != NOP) return 0;
+    function bit packet_empty_at(bit [31:0] p);
+      if (p >= ITCM_BASE + ITCM_SIZE) return 0;
+      for (int k = 0; k < 4; k++) if (itcm[int'(p[15:2])+k] != NOP) return 0;
       return 1;
+    endfunction
+
+    function bit packet_empty(int c);
+      return packet_empty_at(pc[c]);
+    endfunction
+
+    function bit packet_illegal(int c, bit [31:0] op[4], output bit writes[4]);
+      bit illegal = 0;
+      for (int k = 0; k < 4; k++) begin
+        writes[k] = 0;
+        if (op[k] != NOP && !op_legal(c, op[k], k, writes[k])) illegal = 1;
+        if (op[k][11:7] == 0) writes[k] = 0;
+      end
+      for (int i = 0; i < 4; i++)
+        for (int j = i + 1; j < 4; j++)
+          if (op[i] != NOP && op[j] != NOP && writes[i] && writes[j] && op[i][11:7] == op[j][11:7]) illegal = 1;
+      return illegal;
+    endfunction
+
+    // thread scheduler
+    function bit tid_held(bit [7:0] t);
+      foreach (ready[i]) if (ready[i].tid == t) return 1;
+      for (int o = 0; o < NCTX; o++) if (state[o] != ST_FREE && tid_known[o] && tid[o] == t) return 1;
+      return 0;
+    endfunction
+
+    // a join of context c on this identifier sleeps
+    function bit join_live(int c, bit [31:0] id);
+      if (id == 0 || id > 255) return 0;
+      if (state[c] != ST_FREE && tid_known[c] && tid[c] == id[7:0]) return 0;
+      return tid_held(id[7:0]);
+    endfunction
+
+    function bit [7:0] new_tid();
+      bit [7:0] t = last_tid;
+      for (int n = 0; n < 255; n++) begin
+        t = (t == 8'd255) ? 8'd1 : t + 8'd1;
+        if (!tid_held(t)) break;
+      end
+      last_tid = t;
+      return t;
+    endfunction
+
+    function void start_thread(int c, thread_t t);
+      state[c] = ST_RUN;
+      pc[c] = t.entry;
+      x[c][10] = t.arg;
+      prio[c] = t.prio;
+      tid[c] = t.tid;
+      tid_known[c] = 1;
+      priv[c] = t.priv;
+      mstatus[c] = 0;
+      level[c] = 0;
+      level_known[c] = 1;
+      settle(c);
+    endfunction
+
+    // identifier of the new thread, or 0 with no free context and a full queue
+    function bit [7:0] create(int c, bit [31:0] entry, bit [31:0] arg, bit [3:0] base_prio);
+      thread_t t;
+      int target = -1;
+      for (int o = NCTX - 1; o >= 0; o--) if (state[o] == ST_FREE) target = o;
+      if (target < 0 && ready.size() >= READY_DEPTH) return 0;
+      t.tid = new_tid();
+      t.entry = entry;
+      t.arg = arg;
+      t.prio = base_prio;
+      t.priv = priv[c];
+      creates++;
+      if (target >= 0) start_thread(target, t);
+      else ready.push_back(t);
+      return t.tid;
+    endfunction
+
+    // the context frees, its joiners wake and the queue head starts in it
+    function void exit_thread(int c);
+      bit [7:0] gone = tid[c];
+      bit known = tid_known[c];
+      int head = -1;
+      thread_t t;
+      div_result_t d;
+      exits++;
+      while (div_queue[c].size() != 0) begin
+        d = div_queue[c].pop_back();
+        x[c][d.rd] = d.old;
+      end
+      state[c] = ST_FREE;
+      tid[c] = 0;
+      tid_known[c] = 1;
+      if (known)
+        for (int o = 0; o < NCTX; o++) if (state[o] == ST_JOIN && join_target[o] == gone) state[o] = ST_RUN;
+      foreach (ready[i]) if (head < 0 || ready[i].prio > ready[head].prio) head = i;
+      if (head >= 0) begin
+        t = ready[head];
+        ready.delete(head);
+        start_thread(c, t);
+      end
+    endfunction
+
+    // a running context whose next packet joins a live thread is put to
+    // sleep when the packet before it retires, which gives the same results
+    // as sleeping once the join reaches the scheduler
+    function void settle(int c);
+      bit [31:0] p;
+      bit [31:0] op[4];
+      bit writes[4];
+      bit [31:0] id;
+      if (state[c] != ST_RUN) return;
+      p = pc[c];
+      for (int n = 0; n < 4096 && packet_empty_at(p); n++) p += 16;
+      if (p >= ITCM_BASE + ITCM_SIZE) return;
+      for (int k = 0; k < 4; k++) begin
+        if (!itcm_loaded[int'(p[15:2])+k]) return;
+        op[k] = itcm[int'(p[15:2])+k];
+      end
+      if (op[3][6:0] != 7'h7B || op[3][14:12] != 3'b001 || packet_illegal(c, op, writes)) return;
+      id = x[c][op[3][19:15]];
+      if (!join_live(c, id)) return;
+      state[c] = ST_JOIN;
+      join_target[c] = id[7:0];
+      joins_slept++;
+    endfunction
+
+    // the next packet of context c holds a TJOIN
+    function bit next_is_join(int c);
+      bit [31:0] p = pc[c];
+      bit [31:0] op3;
+      for (int n = 0; n < 4096 && packet_empty_at(p); n++) p += 16;
+      if (p >= ITCM_BASE + ITCM_SIZE) return 0;
+      op3 = itcm[int'(p[15:2])+3];
+      return op3[6:0] == 7'h7B && op3[14:12] == 3'b001;
+    endfunction
+
+    function bit sched_condition();
+      if (ready.size() == 0) return 0;
+      for (int o = 0; o < NCTX; o++) begin
+        if (state[o] == ST_FREE) return 0;
+        if (state[o] == ST_RUN && o != int'(primary)) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit queued(bit [7:0] t);
+      foreach (ready[i]) if (ready[i].tid == t) return 1;
+      return 0;
     endfunction
 
     // an interrupt may be taken on an empty packet before it is passed over
@@ -1159,12 +1500,11 @@ package dkd_model_pkg;
       dev_store_t d;
       strb = (size == 0) ? 4'b0001 << addr[1:0] : (size == 1) ? 4'b0011 << addr[1:0] : 4'b1111;
       lanes = data << (8 * addr[1:0]);
+      if (!drain_on_commit && region_of(addr) != REGION_DTCM) sb[c].push_back('{pc_of, addr, strb, lanes, 1'b0});
       case (region_of(addr))
         REGION_DTCM: begin
-          dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], lanes, strb);
-          dtcm_valid[addr[16:2]] |= strb;
-          for (int o = 0; o < NCTX; o++)
-            if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
+          if (drain_on_commit) dtcm_store(c, addr, strb, lanes, now);
+          else sb[c].push_back('{pc_of, addr, strb, lanes, 1'b1});
         end
         REGION_SYS: if (sys_offset_writable(addr[15:0])) sys_write(addr[15:0], lanes, strb);
         REGION_DEV: begin
@@ -1199,7 +1539,7 @@ package dkd_model_pkg;
         err = {err, $sformatf(" malformed interrupt cause %08x;", o.cause)};
       if (o.pc != pc[c]) err = {err, $sformatf(" mepc %08x, model pc %08x;", o.pc, pc[c])};
       if (o.we != 0 || o.acc_we) err = {err, " interrupt entry wrote registers;"};
-      if (state[c] != ST_RUN && state[c] != ST_WFI)
+      if (state[c] != ST_RUN && state[c] != ST_WFI && state[c] != ST_JOIN)
         err = {err, $sformatf(" context in state %0d took an interrupt;", state[c])};
       if (o.tval != 0) err = {err, $sformatf(" mtval %08x on interrupt, model 0;", o.tval)};
       enabled = mstatus[c][3] || priv[c] == PRIV_U;
@@ -1221,6 +1561,12 @@ package dkd_model_pkg;
         end else if (now - irq_last_high[n] > longint'(IRQ_LEVEL_WINDOW)) begin
           err = {err, $sformatf(" level source %0d low since cycle %0d;", n, irq_last_high[n])};
         end
+      end else if (code == IRQ_CODE_SCHED) begin
+        if (!mie[c][16]) err = {err, " mie scheduler bit clear;"};
+        if (state[c] != ST_JOIN || !queued(join_target[c]))
+          err = {err, " scheduler interrupt to a context not asleep in a join on a queued thread;"};
+        if (now - sched_cond_cycle > longint'(IRQ_LEVEL_WINDOW))
+          err = {err, $sformatf(" scheduler interrupt condition last held at cycle %0d;", sched_cond_cycle)};
       end else if (code == IRQ_CODE_BUSERR) begin
         if (!mie[c][17]) err = {err, " mie bus-error bit clear;"};
         if (!buserr[c]) err = {err, " no bus write error recorded for the context;"};
@@ -1245,6 +1591,7 @@ package dkd_model_pkg;
       state[c] = ST_RUN;
       pc[c] = vector;
       irqs[c]++;
+      settle(c);
       return err;
     endfunction
 
@@ -1267,7 +1614,7 @@ package dkd_model_pkg;
         if (e.cause != o.cause) s = {s, $sformatf(" cause %0d/%0d;", o.cause, e.cause)};
         if (e.tval != o.tval) s = {s, $sformatf(" tval %08x/%08x;", o.tval, e.tval)};
       end
-      if (e.next_pc != o.next_pc) s = {s, $sformatf(" next_pc %08x/%08x;", o.next_pc, e.next_pc)};
+      if (!e.next_free && e.next_pc != o.next_pc) s = {s, $sformatf(" next_pc %08x/%08x;", o.next_pc, e.next_pc)};
       for (int k = 0; k < 4; k++) begin
         if (e.we[k] != o.we[k]) s = {s, $sformatf(" pos%0d we %0d/%0d;", k, o.we[k], e.we[k])};
         else if (e.we[k]) begin

@@ -38,6 +38,7 @@ module dkd_model_run;
     bit done = 0;
     bit trace = $test$plusargs("trace");
     dev_store_t last;
+    int asleep[NCTX] = '{default: 0};
 
     iss = new();
     iss.standalone = 1;
@@ -60,6 +61,16 @@ module dkd_model_run;
     while (!done && steps < limit) begin
       for (int c = 0; c < NCTX && !done; c++) begin
         if (iss.state[c] != ST_RUN && iss.state[c] != ST_WFI) continue;
+        // without interrupts a context in wfi sleeps until a program sets
+        // a source through the testbench register, or for a long while
+        if (iss.state[c] == ST_WFI && asleep[c] != 0) begin
+          asleep[c]++;
+          if (asleep[c] > 100000) begin
+            iss.state[c] = ST_RUN;
+            asleep[c] = 0;
+          end
+          continue;
+        end
         seen = '0;
         stores = iss.dev_stores[c].size();
         expected = iss.step(c, seen, err);
@@ -77,13 +88,15 @@ module dkd_model_run;
         end
         if (iss.dev_stores[c].size() > stores) begin
           last = iss.dev_stores[c][$];
+          if ((last.addr == 32'h7FFF_FFF8 || last.addr == 32'h7FFF_FFFC) && last.data != 0)
+            foreach (asleep[o]) if (asleep[o] != 0) asleep[o] = 100000;
           if (last.addr == 32'h7FFF_FFF0) begin
             $display("ctx %0d ended the test with %08x after %0d packets", c, last.data, steps);
             done = 1;
             if (last.data != 1) $display("TEST FAILED with code %08x, d-tcm word 0 %08x, %0d traps", last.data, iss.dtcm[0], iss.traps[c]);
           end
         end
-        if (iss.state[c] == ST_WFI) iss.state[c] = ST_RUN;
+        if (iss.state[c] == ST_WFI) asleep[c] = 1;
       end
     end
     for (int c = 0; c < NCTX; c++) if (log_fd[c] != 0) $fclose(log_fd[c]);

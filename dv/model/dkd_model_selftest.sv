@@ -34,23 +34,43 @@ module dkd_model_selftest;
     end
   endfunction
 
-  // place one packet at the next free address and run it on context 0
-  function automatic retire_t exec(bit [31:0] op0, bit [31:0] op1, bit [31:0] op2, bit [31:0] op3);
-    retire_t obs;
+  // place one packet at the next free address and run it on context c, with
+  // obs as the design's retire event
+  function automatic retire_t exec_seen(int c, retire_t obs, bit [31:0] op0, bit [31:0] op1, bit [31:0] op2,
+                                        bit [31:0] op3);
     string err;
     iss.write_word(next_addr, op0);
     iss.write_word(next_addr + 4, op1);
     iss.write_word(next_addr + 8, op2);
     iss.write_word(next_addr + 12, op3);
-    iss.pc[0] = next_addr;
+    iss.pc[c] = next_addr;
     next_addr += 16;
-    obs = '0;
-    last = iss.step(0, obs, err);
+    last = iss.step(c, obs, err);
     if (err != "") begin
       failures++;
       $display("FAIL model error at %08x: %s", last.pc, err);
     end
     return last;
+  endfunction
+
+  function automatic retire_t exec_on(int c, bit [31:0] op0, bit [31:0] op1, bit [31:0] op2, bit [31:0] op3);
+    retire_t obs = '0;
+    return exec_seen(c, obs, op0, op1, op2, op3);
+  endfunction
+
+  function automatic retire_t exec(bit [31:0] op0, bit [31:0] op1, bit [31:0] op2, bit [31:0] op3);
+    return exec_on(0, op0, op1, op2, op3);
+  endfunction
+
+  // a packet placed at the next address without running it
+  function automatic bit [31:0] place(bit [31:0] op0, bit [31:0] op1, bit [31:0] op2, bit [31:0] op3);
+    bit [31:0] at = next_addr;
+    iss.write_word(next_addr, op0);
+    iss.write_word(next_addr + 4, op1);
+    iss.write_word(next_addr + 8, op2);
+    iss.write_word(next_addr + 12, op3);
+    next_addr += 16;
+    return at;
   endfunction
 
   function automatic void set(int r, bit [31:0] v);
@@ -69,6 +89,170 @@ module dkd_model_selftest;
     expect32({what, " vector"}, last.next_pc, {iss.mtvec[0][31:4], 4'h0});
     expect_true({what, " writes nothing"}, last.we == 0 && !last.acc_we);
   endfunction
+
+  // stores reach the shared image in drain order, the own context sees them at once
+  task automatic drain_checks();
+    retire_t obs = '0;
+    iss = new();
+    iss.drain_on_commit = 0;
+    iss.state[1] = ST_RUN;
+    next_addr = 32'h400;
+    iss.write_word(32'h0002_0100, 32'h1111_1111);
+    set(8, 32'h0002_0100);
+    iss.x[1][8] = 32'h0002_0100;
+    set(9, 32'hAAAA_5555);
+    iss.now = 100;
+    void'(exec(NOP, NOP, NOP, sw(9, 8, 0)));
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("own store seen before its drain", get(10), 32'hAAAA_5555);
+    void'(exec(NOP, NOP, NOP, lbu(11, 8, 1)));
+    expect32("own store forwarded by byte", get(11), 32'h0000_0055);
+    void'(exec_on(1, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("other context sees the word before the drain", iss.x[1][10], 32'h1111_1111);
+    iss.pc[0] = place(NOP, NOP, NOP, fence());
+    void'(iss.step(0, obs, err_sink));
+    expect_true("fence with a store not drained is flagged", err_sink != "");
+    err_sink = iss.drain(0, 101);
+    expect_true({"drain accepted:", err_sink}, err_sink == "");
+    expect_true("second drain with nothing committed is flagged", iss.drain(0, 102) != "");
+    iss.now = 200;
+    void'(exec_on(1, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("other context sees the drained store", iss.x[1][10], 32'hAAAA_5555);
+
+    // within the window after a drain either word is accepted, and nothing else
+    set(9, 32'h2222_2222);
+    void'(exec(NOP, NOP, NOP, sw(9, 8, 0)));
+    err_sink = iss.drain(0, 300);
+    iss.now = 302;
+    obs = '0;
+    obs.we[3] = 1;
+    obs.rd[3] = 10;
+    obs.wdata[3] = 32'hAAAA_5555;
+    void'(exec_seen(1, obs, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("word before a recent drain accepted", iss.x[1][10], 32'hAAAA_5555);
+    obs.wdata[3] = 32'h3333_3333;
+    void'(exec_seen(1, obs, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("a word never stored is not accepted", iss.x[1][10], 32'h2222_2222);
+    iss.now = 320;
+    obs.wdata[3] = 32'hAAAA_5555;
+    void'(exec_seen(1, obs, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("word before an old drain not accepted", iss.x[1][10], 32'h2222_2222);
+
+    // a drain of another context clears the reservation
+    void'(exec_on(1, NOP, NOP, NOP, lr_w(12, 8)));
+    void'(exec(NOP, NOP, NOP, sw(9, 8, 4)));
+    err_sink = iss.drain(0, 330);
+    iss.now = 400;
+    void'(exec_on(1, NOP, NOP, NOP, sc_w(13, 8, 9)));
+    expect32("sc after another context's drain fails", iss.x[1][13], 32'd1);
+    void'(exec_on(1, NOP, NOP, NOP, lr_w(12, 8)));
+    void'(exec_on(1, NOP, NOP, NOP, sc_w(13, 8, 0)));
+    expect32("sc succeeds", iss.x[1][13], 32'd0);
+    expect32("sc writes the shared word at once", iss.dtcm[32'h40], 32'h0);
+  endtask
+
+  task automatic thread_checks();
+    bit [31:0] join_pc;
+    iss = new();
+    iss.drain_on_commit = 0;
+    next_addr = 32'h800;
+
+    // create into a free context, join, exit
+    set(5, 32'h0000_0400);
+    set(6, 32'h0000_1234);
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd3)));
+    expect32("first create identifier", get(10), 32'd2);
+    expect_true("thread started in context 1", iss.state[1] == ST_RUN);
+    expect32("started pc", iss.pc[1], 32'h0000_0400);
+    expect32("started argument", iss.x[1][10], 32'h0000_1234);
+    expect32("started priority", {28'd0, iss.prio[1]}, 32'd3);
+    expect32("started identifier", {24'd0, iss.tid[1]}, 32'd2);
+    set(7, 32'd2);
+    join_pc = place(NOP, NOP, NOP, tjoin(7));
+    iss.pc[0] = join_pc;
+    iss.settle(0);
+    expect_true("join on a running thread sleeps", iss.state[0] == ST_JOIN);
+    void'(exec_on(1, addi(11, 0, 5), NOP, NOP, texit()));
+    expect_true("exit frees its context", iss.state[1] == ST_FREE && iss.tid[1] == 0);
+    expect_true("exit wakes the joiner", iss.state[0] == ST_RUN);
+    expect32("exit packet writes", iss.x[1][11], 32'd5);
+    iss.pc[0] = join_pc;
+    last = iss.step(0, last, err_sink);
+    expect_true({"join commits after the exit:", err_sink}, err_sink == "");
+
+    // every context taken, then the queue
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
+    expect32("create into context 1", get(10), 32'd3);
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
+    expect32("create into context 3", get(10), 32'd5);
+    for (int i = 0; i < 16; i++) begin
+      set(6, 32'h100 + i);
+      void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'(i % 4))));
+      expect32("queued create identifier", get(10), 32'(6 + i));
+    end
+    expect32("queue full", iss.ready.size(), 32'd16);
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd1)));
+    expect32("create on a full queue returns 0", get(10), 32'd0);
+
+    // exit starts the highest priority, oldest first, and cancels the divide
+    iss.x[2][11] = 32'h0BAD_0BAD;
+    iss.x[2][12] = 32'd100;
+    iss.x[2][13] = 32'd7;
+    void'(exec_on(2, NOP, NOP, div(11, 12, 13), NOP));
+    expect32("divide pending", iss.div_queue[2].size(), 32'd1);
+    void'(exec_on(2, NOP, NOP, NOP, texit()));
+    expect32("queue head started in the freed context", {24'd0, iss.tid[2]}, 32'd9);
+    expect32("its argument", iss.x[2][10], 32'h103);
+    expect32("divide cancelled", iss.div_queue[2].size(), 32'd0);
+    expect32("divide result not written", iss.x[2][11], 32'h0BAD_0BAD);
+    expect32("queue after the exit", iss.ready.size(), 32'd15);
+
+    // joins that complete at once
+    expect_true("join on an exited thread", !iss.join_live(0, 4));
+    expect_true("join on the own thread", !iss.join_live(0, 1));
+    expect_true("join on 0", !iss.join_live(0, 0));
+    expect_true("join on an identifier never issued", !iss.join_live(0, 200));
+    expect_true("join on a value past 255", !iss.join_live(0, 32'h109));
+    expect_true("join on a queued thread sleeps", iss.join_live(0, 13));
+    expect_true("join on a running thread sleeps", iss.join_live(0, 9));
+    iss.state[3] = ST_WFI;
+    expect_true("join on a thread in wfi sleeps", iss.join_live(0, 5));
+    iss.state[3] = ST_HALT;
+    expect_true("join on a halted thread sleeps", iss.join_live(0, 5));
+    iss.state[3] = ST_RUN;
+
+    // identifiers wrap from 255 to 1 and skip held ones
+    iss.last_tid = 253;
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
+    expect32("identifier 254", get(10), 32'd254);
+    void'(exec_on(3, NOP, NOP, NOP, texit()));
+    expect32("next head by priority and age", {24'd0, iss.tid[3]}, 32'd13);
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
+    expect32("identifier 255", get(10), 32'd255);
+    void'(exec_on(1, NOP, NOP, NOP, texit()));
+    expect32("third head", {24'd0, iss.tid[1]}, 32'd17);
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
+    expect32("wrap skips the held identifier 1", get(10), 32'd2);
+
+    // scheduler local interrupt condition
+    expect_true("no scheduler condition while secondaries run", !iss.sched_condition());
+    for (int c = 1; c < 4; c++) iss.state[c] = ST_JOIN;
+    expect_true("scheduler condition", iss.sched_condition());
+    iss.primary = 1;
+    expect_true("no scheduler condition with the primary asleep and context 0 running", !iss.sched_condition());
+    iss.primary = 0;
+    for (int c = 1; c < 4; c++) iss.state[c] = ST_RUN;
+
+    // a misaligned entry traps, U mode may use thread operations
+    set(5, 32'h0000_0404);
+    void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
+    expect_trap("misaligned create", EXC_INSN_MISALIGN, 32'h0000_0404);
+    iss.priv[0] = PRIV_U;
+    set(7, 32'd0);
+    void'(exec(NOP, NOP, NOP, tjoin(7)));
+    expect_true("join in U mode is legal", !last.trap);
+  endtask
 
   initial begin
     iss = new();
@@ -262,8 +446,10 @@ module dkd_model_selftest;
     expect_trap("accr with rs1", EXC_ILLEGAL, 0);
     void'(exec(NOP, NOP, NOP, csrrs(6, 12'h7D0, 0)));
     expect_trap("mpu csr", EXC_ILLEGAL, 0);
-    void'(exec(NOP, NOP, NOP, texit()));
-    expect_trap("texit", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, r_type(7'd0, 5'd0, 5'd1, 3'b010, 5'd0, 7'h7B)));
+    expect_trap("texit with rs1", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, r_type(7'd0, 5'd0, 5'd0, 3'b100, 5'd0, 7'h7B)));
+    expect_trap("custom-3 funct3 4", EXC_ILLEGAL, 0);
     void'(exec(NOP, NOP, NOP, addi(0, 0, 1)));
     expect_trap("alu operation at position 3", EXC_ILLEGAL, 0);
     void'(exec(NOP, NOP, NOP, csrrw(6, CSR_MISA, 7)));
@@ -406,6 +592,7 @@ module dkd_model_selftest;
     expect_true("entry of a disabled source is flagged", err_sink != "");
 
     // lr and sc
+    iss.write_word(32'h0002_0040, 32'h0);
     set(8, 32'h0002_0040);
     set(9, 32'h0000_0077);
     void'(exec(NOP, NOP, NOP, lr_w(10, 8)));
@@ -418,6 +605,9 @@ module dkd_model_selftest;
     iss.dma_write(32'h0002_0048, 32'h1, 4'h1);
     void'(exec(NOP, NOP, NOP, sc_w(11, 8, 9)));
     expect32("sc after dma write fails", get(11), 32'd1);
+
+    drain_checks();
+    thread_checks();
 
     $display("model self-test: %0d checks, %0d failures", checks, failures);
     $display("%0d passed, %0d failed", checks - failures, failures);

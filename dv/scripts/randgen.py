@@ -248,6 +248,80 @@ def program(seed, contexts, packets, secondary_packets, device_primary):
     return "\n".join(out) + "\n"
 
 
+# thread programs: context 1 is started by the testbench and creates, joins
+# and exits children in rounds, contexts 2 and 3 are free for them, and
+# children may leave a grandchild behind that nobody joins
+THREAD_FUNCTIONS = 6
+LEAF_FUNCTIONS = 2
+THREAD_ROUNDS = 8
+
+
+def thread_child(generator, label, grandchild=None):
+    name = generator.prefix
+    out = [f"{label}:"]
+    out += generator.program(last=False)[1:]
+    end = out.index(f"{name}_end:")
+    tail = []
+    if grandchild:
+        prio = generator.rng.randint(0, 15)
+        tail += [f'  pkt "lui a1, %hi({grandchild})"',
+                 f'  pkt "addi a1, a1, %lo({grandchild})"',
+                 f'  pkt nop, nop, nop, "tcreate a2, a1, a0, {prio}"']
+    tail.append('  pkt nop, nop, nop, "texit"')
+    return out[:end] + tail + out[end + 2:]
+
+
+def thread_master(rng, children):
+    out = ["master_main:",
+           '  pkt "lui s0, %hi(master_ids)"',
+           '  pkt "addi s0, s0, %lo(master_ids)"']
+    for round_index in range(THREAD_ROUNDS):
+        chosen = rng.sample(children, rng.randint(1, 4))
+        for slot, child in enumerate(chosen):
+            prio = rng.randint(0, 15)
+            out += [f'  pkt "lui a1, %hi({child})", "addi a2, x0, {slot}"',
+                    f'  pkt "addi a1, a1, %lo({child})"',
+                    f'  pkt nop, nop, nop, "tcreate a3, a1, a2, {prio}"',
+                    f'  pkt nop, nop, nop, "sw a3, {4 * slot}(s0)"']
+        order = list(range(len(chosen)))
+        rng.shuffle(order)
+        for slot in order:
+            out += [f'  pkt nop, nop, nop, "lw a3, {4 * slot}(s0)"',
+                    '  pkt nop, nop, nop, "tjoin a3"']
+        extra = rng.random()
+        if extra < 0.3:
+            out.append('  pkt nop, nop, nop, "tjoin x0"')
+        elif extra < 0.6:
+            out.append('  pkt nop, nop, nop, "tjoin a3"')
+    out += ["master_end:", '  pkt nop, nop, nop, "jal x0, master_end"']
+    return out
+
+
+def thread_program(seed, packets, secondary_packets, device_primary):
+    rng = random.Random(seed)
+    primary = Generator(rng, 0, packets, device=device_primary)
+    primary.spin = 3000
+    leaves = [Generator(rng, 4 + THREAD_FUNCTIONS + n, secondary_packets // 8, device=False)
+              for n in range(LEAF_FUNCTIONS)]
+    children = [Generator(rng, 4 + n, secondary_packets // 3) for n in range(THREAD_FUNCTIONS)]
+
+    out = ['.include "dkd_pkt.inc"', "", f"# random thread program, seed {seed}", "",
+           '  .section .text.boot, "ax"', "  .globl _start", "_start:",
+           '  pkt nop, nop, nop, "jal x0, c0_main"',
+           '  pkt nop, nop, nop, "jal x0, master_main"', "", "  .text"]
+    out += thread_master(rng, [f"child{n}" for n in range(THREAD_FUNCTIONS)]) + [""]
+    for n, child in enumerate(children):
+        grandchild = f"leaf{rng.randrange(LEAF_FUNCTIONS)}" if rng.random() < 0.5 else None
+        out += thread_child(child, f"child{n}", grandchild) + [""]
+    for n, leaf in enumerate(leaves):
+        out += thread_child(leaf, f"leaf{n}") + [""]
+    out += primary.program(last=True) + [""]
+    out += ["  .data", "  .balign 16", "master_ids:", "  .word 0, 0, 0, 0"]
+    for generator in [primary] + children + leaves:
+        out += generator.data()
+    return "\n".join(out) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True)
@@ -255,10 +329,14 @@ def main():
     parser.add_argument("--packets", type=int, default=600)
     parser.add_argument("--secondary-packets", type=int, default=300)
     parser.add_argument("--no-primary-device", action="store_true")
+    parser.add_argument("--threads", action="store_true")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
-    text = program(args.seed, args.contexts, args.packets, args.secondary_packets,
-                   not args.no_primary_device)
+    if args.threads:
+        text = thread_program(args.seed, args.packets, args.secondary_packets, not args.no_primary_device)
+    else:
+        text = program(args.seed, args.contexts, args.packets, args.secondary_packets,
+                       not args.no_primary_device)
     with open(args.output, "w") as handle:
         handle.write(text)
 

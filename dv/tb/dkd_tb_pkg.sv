@@ -42,6 +42,14 @@ package dkd_tb_pkg;
   bit retire_rec_on = 0;
   retire_rec_t retire_recs[$];
 
+  // store buffer drains seen in the design, applied to the model one cycle later
+  typedef struct {
+    int ctx;
+    longint cycle;
+  } drain_rec_t;
+
+  drain_rec_t drains[$];
+
   function automatic void fail(string message);
     errors++;
     $display("ERROR %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
@@ -69,6 +77,24 @@ package dkd_tb_pkg;
     return 0;
   endfunction
 
+  function automatic void on_drain(int c);
+    if (checking) drains.push_back('{c, cycle});
+  endfunction
+
+  // drains of earlier cycles, or every one at the end of a run
+  function automatic void apply_drains(bit all = 0);
+    string err;
+    while (drains.size() != 0 && (all || drains[0].cycle < cycle)) begin
+      err = iss.drain(drains[0].ctx, drains[0].cycle);
+      if (err != "") fail(err);
+      void'(drains.pop_front());
+    end
+  endfunction
+
+  function automatic bit retires_late(int c, bit irq);
+    return checking && !irq && iss.next_is_join(c);
+  endfunction
+
   // one retire event of context c, as reported by the design
   function automatic void on_retire(int c, retire_t seen);
     retire_t expected;
@@ -76,6 +102,8 @@ package dkd_tb_pkg;
     string diff;
     int stores_before;
     if (!checking) return;
+    apply_drains();
+    iss.now = cycle;
     if (retire_rec_on)
       retire_recs.push_back('{c, seen.pc, seen.next_pc, cycle, seen.irq || seen.trap});
     if (seen.irq) begin

@@ -12,4 +12,5 @@ dv/assert/apb_slave_chk.sv
 dv/assert/dkd_top_chk.sv
 dv/tb/dkd_retire_mon.sv
 dv/tb/dkd_retire_bind.sv
+dv/tb/dkd_drain_mon.sv
 dv/tb/tb_top.sv

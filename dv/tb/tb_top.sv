@@ -558,6 +558,7 @@ module tb_top;
     repeat (cycles) tick();
     rst_n <= 1'b1;
     iss.reset(1'b0, boot_addr);
+    dkd_tb_pkg::drains.delete();
     end_seen = 0;
     tick();
   endtask
@@ -592,7 +593,7 @@ module tb_top;
     bit running[NCTX];
     phase = "halting";
     for (int c = 0; c < NCTX; c++) begin
-      running[c] = (iss.state[c] == ST_RUN || iss.state[c] == ST_WFI);
+      running[c] = (iss.state[c] == ST_RUN || iss.state[c] == ST_WFI || iss.state[c] == ST_JOIN);
       if (running[c]) apb_write(SYS_DBG + 16'(256 * c), 32'h1);
     end
     for (int c = 0; c < NCTX; c++) begin
@@ -706,6 +707,11 @@ module tb_top;
     phase = "final checks";
     repeat (64) tick();
     if (end_value != 1) dkd_tb_pkg::fail($sformatf("program ended with code %08x", end_value));
+    dkd_tb_pkg::apply_drains(1);
+    for (int c = 0; c < NCTX; c++)
+      foreach (iss.sb[c][i])
+        dkd_tb_pkg::fail($sformatf("ctx %0d store %08x of packet %08x never drained", c, iss.sb[c][i].addr,
+                                   iss.sb[c][i].pc));
     for (int c = 0; c < NCTX; c++)
       foreach (iss.div_queue[c][i])
         dkd_tb_pkg::fail($sformatf("ctx %0d divide of packet %08x to x%0d never written", c, iss.div_queue[c][i].pc,
@@ -732,8 +738,11 @@ module tb_top;
     for (int c = 0; c < NCTX; c++)
       if (iss.retired[c] + iss.traps[c] + iss.irqs[c] != 0)
         $display("ctx %0d: %0d packets, %0d traps, %0d interrupts", c, iss.retired[c], iss.traps[c], iss.irqs[c]);
-    $display("model: %0d timing-dependent reads accepted, %0d empty packets passed over", iss.free_values,
-             iss.empty_skipped);
+    $display("model: %0d timing-dependent reads accepted, %0d d-tcm reads that saw a write of another context late, %0d empty packets passed over",
+             iss.free_values, iss.older_views, iss.empty_skipped);
+    if (iss.creates + iss.exits + iss.joins_slept != 0)
+      $display("threads: %0d created, %0d exits, %0d joins slept, %0d left queued", iss.creates, iss.exits,
+               iss.joins_slept, iss.ready.size());
     if (dkd_tb_pkg::errors != 0) $fatal(1, "%0d errors", dkd_tb_pkg::errors);
     dkd_tb_pkg::close_logs();
     $display("TEST PASSED %s", dkd_tb_pkg::test_name);
@@ -1078,6 +1087,7 @@ module tb_top;
     u_mem.clear_memory();
     iss.forget_dtcm();
     iss.reset(1'b0, boot_addr);
+    dkd_tb_pkg::drains.delete();
     rst_n <= 1'b1;
     release_cycle = dkd_tb_pkg::cycle;
     release_dma = u_dma.now;
@@ -1280,6 +1290,7 @@ module tb_top;
   int latency_taken = 0;
   int latency_awake = 0;
   bit latency_sleeping = 1;
+  int latency_state = ST_WFI;
 
   task automatic drive_latency_pulses();
     longint latency;
@@ -1288,13 +1299,13 @@ module tb_top;
     bit asleep;
     for (int i = 0; i < latency_count && !end_seen; i++) begin
       waited = 0;
-      while (latency_sleeping && iss.state[latency_ctx] != ST_WFI && waited < 5000 && !end_seen) begin
+      while (latency_sleeping && iss.state[latency_ctx] != latency_state && waited < 5000 && !end_seen) begin
         tick();
         waited++;
       end
       repeat (20 + random_below(60)) tick();
       if (end_seen) break;
-      asleep = (iss.state[latency_ctx] == ST_WFI);
+      asleep = (iss.state[latency_ctx] == latency_state);
       first = dkd_tb_pkg::entry_first_cycles.size();
       sample_cycle = -1;
       u_irq.set_level(latency_source, 1'b1);
@@ -1326,7 +1337,7 @@ module tb_top;
 
   task automatic report_latency();
     string state = "running";
-    if (latency_sleeping) state = "asleep in wfi";
+    if (latency_sleeping) state = (latency_state == ST_JOIN) ? "asleep in a join" : "asleep in wfi";
     $display("interrupt latency, context %0d %s while the others run: %0d to %0d cycles over %0d interrupts, %0d more sent while it was awake, issue taken as retire minus %0d because the design has no documented issue probe (requirement: at most %0d)",
              latency_ctx, state, latency_best, latency_worst, latency_taken, latency_awake, ISSUE_TO_RETIRE, latency_limit);
     if (latency_taken < latency_count)
@@ -1492,6 +1503,7 @@ module tb_top;
     int value;
     int number;
     iss = new();
+    iss.drain_on_commit = 0;
     dkd_tb_pkg::iss = iss;
     foreach (start_ctx[c]) begin
       start_ctx[c] = 0;
@@ -1518,6 +1530,7 @@ module tb_top;
     if ($value$plusargs("latency_limit=%d", value)) latency_limit = value;
     if ($value$plusargs("latency_count=%d", value)) latency_count = value;
     if ($test$plusargs("latency_running")) latency_sleeping = 0;
+    if ($test$plusargs("latency_join")) latency_state = ST_JOIN;
     for (int c = 1; c < NCTX; c++)
       if ($value$plusargs($sformatf("start%0d=%%h", c), value)) begin
         start_ctx[c] = 1;

@@ -13,9 +13,8 @@
   pkt nop, nop, nop, "jal x0, ctx1_main"
   .text
 
-# context 0 writes the device word, fences and sets the d-tcm flag. context 1
-# is halted while the flag changes, because the model makes a store visible
-# to other contexts at its commit and the design only at its drain
+# context 0 writes the device word, fences and sets the d-tcm flag while
+# context 1 is halted
 test_main:
   li32 s0, DKD_SYS_BASE + DBG_CTRL1
   li32 s1, flag_word

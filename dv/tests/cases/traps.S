@@ -151,14 +151,17 @@ illegal_amo:
   pkt nop, nop, nop, "amoadd.w a0, a1, (s0)"
   expect_trap CAUSE_ILLEGAL, illegal_amo, 0
 illegal_thread_create:
-  pkt nop, nop, nop, "tcreate a0, a1, a2, 3"
+  pkt nop, nop, nop, ".insn r DKD_OPC_CUSTOM3, 0, 0x13, a0, a1, a2"
   expect_trap CAUSE_ILLEGAL, illegal_thread_create, 0
 illegal_thread_join:
-  pkt nop, nop, nop, "tjoin a1"
+  pkt nop, nop, nop, ".insn r DKD_OPC_CUSTOM3, 1, 0, a0, a1, x0"
   expect_trap CAUSE_ILLEGAL, illegal_thread_join, 0
 illegal_thread_exit:
-  pkt nop, nop, nop, "texit"
+  pkt nop, nop, nop, ".insn r DKD_OPC_CUSTOM3, 2, 0, x0, a1, x0"
   expect_trap CAUSE_ILLEGAL, illegal_thread_exit, 0
+illegal_custom3_funct3:
+  pkt nop, nop, nop, ".insn r DKD_OPC_CUSTOM3, 4, 0, x0, x0, x0"
+  expect_trap CAUSE_ILLEGAL, illegal_custom3_funct3, 0
 illegal_csr_mpu:
   pkt nop, nop, nop, "csrr a0, 0x7D0"
   expect_trap CAUSE_ILLEGAL, illegal_csr_mpu, 0

@@ -122,8 +122,19 @@ found by a test, a proof or by reading.
 
 - Create, join and exit, the ready queue, the join table and the scheduler
   local interrupt are not built. The thread operations raise an
-  illegal-instruction trap, so review cases R7, R8 and R18 and the corner case
-  of an exit while a joiner sleeps and the ready queue is full are not covered.
+  illegal-instruction trap, so the thread tests (`thread_queue`,
+  `thread_join_now`, `thread_umode`, `review_r6`, `review_r7`, `review_r8`,
+  `review_r8_bp`, `review_r18`, `randthr_1` to `randthr_4`, `isolation_thr_1`,
+  `isolation_thr_2`, `target_irq_join` and `target_irq_join_bp`) fail.
+- The specification does not say which thread identifier a context started
+  over APB holds. The model leaves such a context out of identifier
+  allocation and accepts any value of its `tid` CSR. The directed thread tests
+  therefore start every thread with TCREATE, and only the random thread
+  programs have a context started over APB.
+- The model accepts a scheduler local interrupt entry when the condition held
+  in the last 32 cycles, and puts a context to sleep in a join one packet
+  early, so an entry that comes a few cycles too early or too late is not
+  flagged.
 - The I-cache, the D-cache and its MSHRs are not built. The cacheable region
   faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
   unused.
@@ -154,9 +165,11 @@ found by a test, a proof or by reading.
   packet the highest secondary priority.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
-- The reference model makes a store visible to other contexts when it commits,
-  while the design does so when it drains. Tests therefore pass flags between
-  contexts through device memory.
+- A D-TCM load of one context that retires within four cycles of another
+  context's drain to the same word is accepted with the word from before or
+  after that drain, because the testbench does not see the cycle in which the
+  load read its bank. An SC.W close to such a drain is accepted either way
+  for the same reason.
 - The design has no documented issue probe, so the latency tests infer issue
   from retire.
 - The Murphi model bounds the operations of each source to finish within five
