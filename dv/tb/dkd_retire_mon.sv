@@ -26,13 +26,16 @@ module dkd_retire_mon #(
   // divide results first, they belong to packets that have already retired
   always @(posedge clk) begin
     retire_t seen;
+    bit late[NCTX];
     if (rst_n) begin
       for (int c = 0; c < NCTX; c++)
         if (rt_div_we[c]) dkd_tb_pkg::on_divide(c, rt_div_rd[c*5+:5], rt_div_data[c*32+:32]);
+
       // a join that commits with the exit of its target in one cycle goes after it
+      for (int c = 0; c < NCTX; c++) late[c] = rt_valid[c] && dkd_tb_pkg::retires_late(c, rt_irq[c]);
       for (int pass = 0; pass < 2; pass++)
       for (int c = 0; c < NCTX; c++) begin
-        if (!rt_valid[c] || (pass == 1) != dkd_tb_pkg::retires_late(c, rt_irq[c])) continue;
+        if (!rt_valid[c] || (pass == 1) != late[c]) continue;
         seen = '0;
         seen.pc = rt_pc[c*32+:32];
         seen.next_pc = rt_next_pc[c*32+:32];
