@@ -81,7 +81,8 @@ The primary's device read has the first claim on the read address channel.
 The D-cache, the I-cache and the secondary device reads take turns for the
 rest, in that order, starting after the last one served. A request presented
 on ``arvalid`` stays unchanged until it is accepted, so a primary read can
-wait behind one read already presented. Device writes go before write-backs,
+wait behind one read already presented. It also waits one cycle while a
+secondary device read is handed from the load/store unit to the master. Device writes go before write-backs,
 except that a write-back waiting while a device write is accepted goes next.
 A read response of SLVERR or DECERR gives a device load a precise
 load-access-fault trap (cause 5) and an I-cache fill a fetch bus error. A
@@ -128,7 +129,12 @@ first, and never wait for DMA or a secondary. DMA comes next when its turn bit
 is set or no secondary wants the bank, and the turn passes to the loser
 whenever DMA and a secondary compete, so in the cycles the primary leaves free
 DMA loses at most once in a row. Secondary drains and secondary loads take
-turns in the same way among themselves, round-robin over the contexts. A
+turns in the same way among themselves, round-robin over the contexts.
+A secondary read-modify-write whose word DMA has written between its read and
+its write starts again from its read. Once restarted, its write goes ahead of
+a DMA access to the same word, after the primary's accesses. DMA therefore
+restarts a secondary read-modify-write at most once, and a DMA access loses at
+most twice in a row in the cycles the primary leaves free. A
 secondary load that loses its bank is retried from WB. In the I-TCM DMA takes a bank in a cycle in
 which neither fetch port uses it. A primary that fetches from one I-TCM bank
 in every cycle, as a loop of a single packet does, holds off DMA to that bank
@@ -357,7 +363,10 @@ the enabled pending source routed to it with the highest priority above the
 context's threshold and above its current level, the lowest source number
 winning among equal priorities. The latency from the cycle in which a source
 is sampled to the issue of the handler's first packet is at most 14 cycles on
-the primary and 20 on a sleeping secondary, with the handler in the I-TCM.
+the primary and 20 on a sleeping secondary, with the handler in the I-TCM. The
+local interrupts (bus error, scheduler) are entered and given slots in the
+same way, and their latency counts from the cycle in which the local request
+rises.
 
 Reset
 -----
