@@ -12,6 +12,7 @@ package dkd_model_pkg;
   localparam bit [31:0] SYS_SIZE = 32'h0001_0000;
   localparam bit [31:0] DEV_BASE = 32'h4000_0000;
   localparam bit [31:0] DEV_END = 32'h8000_0000;
+  localparam bit [31:0] CACHE_BASE = 32'h8000_0000;
   localparam int ITCM_WORDS = 16384;
   localparam int DTCM_WORDS = 32768;
 
@@ -315,6 +316,8 @@ package dkd_model_pkg;
     bit [3:0] itcm_valid[ITCM_WORDS];
     bit [31:0] dtcm[DTCM_WORDS];
     bit [3:0] dtcm_valid[DTCM_WORDS];
+    // code in the cacheable region, by word address
+    bit [31:0] cached_code[bit [29:0]];
 
     // architectural state per context
     bit [31:0] x[NCTX][32];
@@ -479,8 +482,25 @@ package dkd_model_pkg;
           dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], data, strb);
           dtcm_valid[addr[16:2]] |= strb;
         end
-        default: ;
+        default:
+        if (addr >= CACHE_BASE)
+          cached_code[addr[31:2]] = strobe_merge(cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 0, data, strb);
       endcase
+    endfunction
+
+    // a fetch from the cacheable region sees memory, the i-cache being invisible,
+    // and faults when an error window touches the packet's 64-byte line
+    function bit fetch_ok(bit [31:0] addr);
+      bit [31:0] line = {addr[31:6], 6'd0};
+      if (addr < ITCM_BASE + ITCM_SIZE) return 1;
+      if (addr < CACHE_BASE) return 0;
+      foreach (err_windows[i]) if (err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 0;
+      return 1;
+    endfunction
+
+    function bit [31:0] fetch_word(bit [31:0] addr);
+      if (addr < ITCM_BASE + ITCM_SIZE) return itcm[addr[15:2]];
+      return cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 32'h0;
     endfunction
 
     function bit [31:0] read_word(bit [31:0] addr);
@@ -990,10 +1010,13 @@ package dkd_model_pkg;
         err = $sformatf("context %0d retired a packet while asleep in a join on thread %0d", c, join_target[c]);
 
       // fetch
-      if (p >= ITCM_BASE + ITCM_SIZE) return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (!fetch_ok(p)) return trap_entry(c, r, EXC_INSN_FAULT, p);
       for (int k = 0; k < 4; k++) begin
-        op[k] = itcm[int'(p[15:2])+k];
-        if (!itcm_loaded[int'(p[15:2])+k]) err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
+        op[k] = fetch_word(p + 4 * k);
+        if (p < CACHE_BASE && !itcm_loaded[int'(p[15:2])+k])
+          err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
+        if (p >= CACHE_BASE && !cached_code.exists(p[31:2] + k))
+          err = $sformatf("fetch of unloaded cacheable word at %08x", p + 4 * k);
       end
 
       if (packet_illegal(c, op, writes)) return trap_entry(c, r, EXC_ILLEGAL, 0);
@@ -1318,8 +1341,8 @@ package dkd_model_pkg;
 
     // a packet of four canonical nops is passed over without a retire event
     function bit packet_empty_at(bit [31:0] p);
-      if (p >= ITCM_BASE + ITCM_SIZE) return 0;
-      for (int k = 0; k < 4; k++) if (itcm[int'(p[15:2])+k] != NOP) return 0;
+      if (!fetch_ok(p)) return 0;
+      for (int k = 0; k < 4; k++) if (fetch_word(p + 4 * k) != NOP) return 0;
       return 1;
     endfunction
 
@@ -1431,10 +1454,10 @@ package dkd_model_pkg;
       if (state[c] != ST_RUN) return;
       p = pc[c];
       for (int n = 0; n < 4096 && packet_empty_at(p); n++) p += 16;
-      if (p >= ITCM_BASE + ITCM_SIZE) return;
+      if (!fetch_ok(p)) return;
       for (int k = 0; k < 4; k++) begin
-        if (!itcm_loaded[int'(p[15:2])+k]) return;
-        op[k] = itcm[int'(p[15:2])+k];
+        if (p < CACHE_BASE && !itcm_loaded[int'(p[15:2])+k]) return;
+        op[k] = fetch_word(p + 4 * k);
       end
       if (op[3][6:0] != 7'h7B || op[3][14:12] != 3'b001 || packet_illegal(c, op, writes)) return;
       id = x[c][op[3][19:15]];
@@ -1449,8 +1472,8 @@ package dkd_model_pkg;
       bit [31:0] p = pc[c];
       bit [31:0] op3;
       for (int n = 0; n < 4096 && packet_empty_at(p); n++) p += 16;
-      if (p >= ITCM_BASE + ITCM_SIZE) return 0;
-      op3 = itcm[int'(p[15:2])+3];
+      if (!fetch_ok(p)) return 0;
+      op3 = fetch_word(p + 12);
       return op3[6:0] == 7'h7B && op3[14:12] == 3'b001;
     endfunction
 

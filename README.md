@@ -15,7 +15,7 @@ set in the custom opcode space.
    |                                                                    |
    |  +-----------+   +-----------+   +-----------------------------+   |
    |  | dkd_fetch |-->| dkd_merge |-->| dkd_pipe                    |   |
-   |  |  I-TCM    |   |  MG stage |   |  RD  EX1  EX2  WB           |   |
+   |  |  I-TCM, I$|   |  MG stage |   |  RD  EX1  EX2  WB           |   |
    |  |  ports P,S|   |  scorebd  |   |  regbanks x4, accbanks x4   |   |
    |  |  bpred x2 |   |  aging arb|   |  ALU x2, MAC, DIV, BRU      |   |
    |  |  pktbuf x4|   +-----------+   |  CSRs, commit, traps        |   |
@@ -47,6 +47,9 @@ set in the custom opcode space.
   two-cycle MAC and D-TCM load use, and back-to-back accumulation.
 - 64 KB I-TCM with two fetch ports, split gshare and BTB predictor in flops,
   and per-context return stacks.
+- 32 KB two-way I-cache with 64-byte lines over the cacheable region, two
+  fills outstanding, a miss that stalls only the contexts waiting for its
+  line, and invalidation by IINVALALL and FENCE.I.
 - 128 KB D-TCM in four banks with the primary first, per-context four-entry
   store buffers with forwarding, LR/SC, and read-modify-write that loses no
   concurrent DMA write.
@@ -54,8 +57,9 @@ set in the custom opcode space.
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
   controller, WFI, and halt and resume over APB.
-- AXI4 128-bit master for device accesses, AXI4 64-bit slave into both TCMs,
-  APB system registers and cycle, issue, retire and stall counters.
+- AXI4 128-bit master with eight reads outstanding on distinct IDs for cache
+  lines and device accesses, AXI4 64-bit slave into both TCMs, APB system
+  registers and cycle, issue, retire and stall counters.
 - The primary's device reads have their own read ID and the first claim on the
   read address channel. They can still wait behind a secondary read that is
   already presented there, because that read must stay valid until accepted.
@@ -142,9 +146,15 @@ found by a test, a proof or by reading.
   in the last 32 cycles, and puts a context to sleep in a join one packet
   early, so an entry that comes a few cycles too early or too late is not
   flagged.
-- The I-cache, the D-cache and its MSHRs are not built. The cacheable region
-  faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
-  unused.
+- The D-cache and its MSHRs are not built. Loads and stores to the cacheable
+  region fault, the D-cache maintenance operations do nothing, read IDs 0 to 3
+  and write IDs 4 to 7 are unused, and the master's write-back path is tested
+  only by its unit testbench.
+- A primary that runs from the cacheable region shares the I-cache, its fills
+  and the read address channel with the secondaries and loses a fetch cycle to
+  each array write of their fills, so its timing depends on them. A missing
+  context is released only once its whole line is written, 10 cycles plus the
+  bus latency after the miss.
 - The MPU is not built, and its CSRs are illegal.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
