@@ -463,7 +463,8 @@ leaves free, else an invalid way, else the way not used last), clears that
 way's valid bit and reads the line on read ID 4 plus its slot. When both slots
 are busy with other lines the context waits for either to end and then
 fetches again. Up to two fills are outstanding, and only the contexts waiting
-for a line are stalled.
+for a line are stalled. A redirect of a waiting context, such as an interrupt
+entry, ends its wait, and the fill completes without it.
 
 The line arrives as four beats in order. Beats 0 and 1 are written as one
 data row and beats 2 and 3 as the other, and the second write also writes the
