@@ -159,9 +159,8 @@ found by a test, a proof or by reading.
 - `make synth` of the full top did not finish within the session, and the
   pipeline unit's synthesis did not either. The six units that finished meet
   2500 ps before placement. The fetch unit's figure predates the I-cache, whose
-  F1 arbitration and F2 way select lie on the fetch unit's paths, and the
-  AXI master's predates its line reads and write-backs. Neither has been
-  synthesized again.
+  F1 arbitration and F2 way select lie on the fetch unit's paths, and it has
+  not been synthesized again.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
