@@ -114,6 +114,7 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
+| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
@@ -142,10 +143,10 @@ found by a test, a proof or by reading.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
   not covered.
-- `make pnr` has not passed. No unit reached a routed and checked layout: the
-  system register block was stopped in detailed routing after 51 minutes, and
-  the AXI slave failed hold repair in clock-tree synthesis because the port
-  minimum delays are referenced to the ideal clock. Other units were not run.
+- `make pnr` has not passed. The AXI slave routes with no DRC violation and
+  1227.6 ps of setup slack, but one register path misses hold at the BC corner
+  by less than 0.1 ps. The system register block was stopped in detailed
+  routing after 51 minutes, and the other units were not run.
 - `make synth` of the full top did not finish within the session, and the
   pipeline unit's synthesis did not either. The six units that finished meet
   2500 ps before placement.
