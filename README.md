@@ -15,7 +15,7 @@ set in the custom opcode space.
    |                                                                    |
    |  +-----------+   +-----------+   +-----------------------------+   |
    |  | dkd_fetch |-->| dkd_merge |-->| dkd_pipe                    |   |
-   |  |  I-TCM    |   |  MG stage |   |  RD  EX1  EX2  WB           |   |
+   |  |  I-TCM, I$|   |  MG stage |   |  RD  EX1  EX2  WB           |   |
    |  |  ports P,S|   |  scorebd  |   |  regbanks x4, accbanks x4   |   |
    |  |  bpred x2 |   |  aging arb|   |  ALU x2, MAC, DIV, BRU      |   |
    |  |  pktbuf x4|   +-----------+   |  CSRs, commit, traps        |   |
@@ -47,6 +47,9 @@ set in the custom opcode space.
   two-cycle MAC and D-TCM load use, and back-to-back accumulation.
 - 64 KB I-TCM with two fetch ports, split gshare and BTB predictor in flops,
   and per-context return stacks.
+- 32 KB two-way I-cache with 64-byte lines over the cacheable region, two
+  fills outstanding, a miss that stalls only the contexts waiting for its
+  line, and invalidation by IINVALALL and FENCE.I.
 - 128 KB D-TCM in four banks with the primary first, per-context four-entry
   store buffers with forwarding, LR/SC, and read-modify-write that loses no
   concurrent DMA write.
@@ -54,8 +57,9 @@ set in the custom opcode space.
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
   controller, WFI, and halt and resume over APB.
-- AXI4 128-bit master for device accesses, AXI4 64-bit slave into both TCMs,
-  APB system registers and cycle, issue, retire and stall counters.
+- AXI4 128-bit master with eight reads outstanding on distinct IDs for cache
+  lines and device accesses, AXI4 64-bit slave into both TCMs, APB system
+  registers and cycle, issue, retire and stall counters.
 - The primary's device reads have their own read ID and the first claim on the
   read address channel. They can still wait behind a secondary read that is
   already presented there, because that read must stay valid until accepted.
@@ -99,15 +103,15 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 86 passed, 0 failed | `make test` |
-| RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir | `make test` (`checksum`, `sort`, `fir`) |
-| Lint and elaboration | clean | clean, 39,997 cells after flattening | `make lint elab` |
+| Unit testbenches and top-level tests against the reference model | all pass | 108 passed, 0 failed, 3 known issues | `make test` |
+| RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
+| Lint and elaboration | clean | clean, 48,202 cells after flattening | `make lint elab` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
-| Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets | `make test` (`isolation`, `isolation_2`, `isolation_3`) |
+| Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
@@ -120,8 +124,8 @@ The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
 operation until it issues, counting the cycles in which its slot kind was free
 to secondaries, asserts that the count never passes 32, and records the first
-issue after every interrupt entry. The utilization test prints each kernel's per-slot rate when
-it runs alone before it measures the mix. The synthesis figures are before
+issue after every interrupt entry. The utilization test prints each kernel's
+per-slot rate when it runs alone before it measures the mix. The synthesis figures are before
 placement, and `syn/README.rst` has the full table.
 
 ## Known issues
@@ -136,9 +140,15 @@ found by a test, a proof or by reading.
 - The corner case of an exit while a joiner sleeps and the ready queue is full,
   and a join on a halted thread, are covered only by the scheduler's unit
   testbench.
-- The I-cache, the D-cache and its MSHRs are not built. The cacheable region
-  faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
-  unused.
+- The D-cache and its MSHRs are not built. Loads and stores to the cacheable
+  region fault, the D-cache maintenance operations do nothing, read IDs 0 to 3
+  and write IDs 4 to 7 are unused, and the master's write-back path is tested
+  only by its unit testbench.
+- A primary that runs from the cacheable region shares the I-cache, its fills
+  and the read address channel with the secondaries and loses a fetch cycle to
+  each array write of their fills, so its timing depends on them. A missing
+  context is released only once its whole line is written, 10 cycles plus the
+  bus latency after the miss.
 - The MPU is not built, and its CSRs are illegal.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
@@ -149,7 +159,9 @@ found by a test, a proof or by reading.
   routing after 51 minutes, and the other units were not run.
 - `make synth` of the full top did not finish within the session, and the
   pipeline unit's synthesis did not either. The six units that finished meet
-  2500 ps before placement.
+  2500 ps before placement. The fetch unit's figure predates the I-cache, whose
+  F1 arbitration and F2 way select lie on the fetch unit's paths, and it has
+  not been synthesized again.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
@@ -159,9 +171,11 @@ found by a test, a proof or by reading.
 - A primary that runs a one-packet loop from the I-TCM holds off DMA to that
   bank for as long as it loops. This is specified, and software parks such a
   context in WFI.
-- The scheduler local interrupt is not built, so only the bus-error local
-  interrupt is measured, and only on a secondary that spins in a one-packet
-  loop. No test has a bus error arrive while its context sleeps in WFI.
+- The latency of the scheduler local interrupt is not measured, because its
+  program (`thread_sched_irq`) is a known issue until the reference model runs
+  the thread operations. The bus-error interrupt is measured only on a
+  secondary that spins in a one-packet loop, and no test has a bus error
+  arrive while its context sleeps in WFI.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
 - The reference model makes a store visible to other contexts when it commits,
