@@ -14,4 +14,5 @@ dv/assert/dkd_merge_wait_chk.sv
 dv/assert/dkd_icache_chk.sv
 dv/tb/dkd_retire_mon.sv
 dv/tb/dkd_retire_bind.sv
+dv/tb/dkd_drain_mon.sv
 dv/tb/tb_top.sv
