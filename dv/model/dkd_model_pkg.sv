@@ -779,11 +779,6 @@ package dkd_model_pkg;
         CSR_MIE: mie[c] = v & MIE_MASK;
         CSR_MTVEC: mtvec[c] = {v[31:4], 2'b00, (v[1:0] == 2'b01) ? 2'b01 : 2'b00};
         CSR_MSCRATCH: mscratch[c] = v;
-        default: begin
-          // a locked region ignores writes to both of its csrs
-          if (n[11:4] == 8'h7D && !mpu_cfg[c][n[3:0]][4]) mpu_addr[c][n[3:0]] = {v[31:5], 5'd0};
-          if (n[11:4] == 8'h7E && !mpu_cfg[c][n[3:0]][4]) mpu_cfg[c][n[3:0]] = v;
-        end
         CSR_MEPC: mepc[c] = {v[31:4], 4'h0};
         CSR_MCAUSE: mcause[c] = v;
         CSR_MTVAL: mtval[c] = v;
@@ -795,7 +790,11 @@ package dkd_model_pkg;
           level[c] = v[7:0];
           level_known[c] = 1;
         end
-        default: ;
+        default: begin
+          // a locked region ignores writes to both of its csrs
+          if (n[11:4] == 8'h7D && !mpu_cfg[c][n[3:0]][4]) mpu_addr[c][n[3:0]] = {v[31:5], 5'd0};
+          if (n[11:4] == 8'h7E && !mpu_cfg[c][n[3:0]][4]) mpu_cfg[c][n[3:0]] = v;
+        end
       endcase
     endfunction
 
