@@ -87,7 +87,7 @@ user_code:
 u_store_window:
   pkt "addi a2, x0, 9", nop, nop, "sw a2, 8(s2)"
   expect_trap CAUSE_STORE_FAULT, u_store_window, mpu_window + 8
-  check_eq a2, 1
+  check_eq a2, 0
   pkt nop, nop, nop, "lw a1, 8(s2)"
   check_eq a1, 0x11111111
 

@@ -161,9 +161,13 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- The reference model does not execute the debug halts yet, so the
-  `debug_core` program and the corner case of an interrupt during a packet step
-  are not checked against it.
+- The `debug_core` program, in which context 0 halts, steps and watches
+  context 1 through core stores to the debug registers, ends on its watchdog:
+  context 1 never shows halted after the first halt request. The cause is not
+  found. The debug register block passes its unit testbench, but packet step,
+  breakpoints, watchpoints, EBREAK halts and register access have no passing
+  top-level test, and the corner case of an interrupt during a packet step is
+  not covered.
 - Breakpoints are compared with the head packet in MG, so the compare sits on
   the primary's issue path. Its depth is that of the register hazard check, but
   no synthesis run has timed it.
