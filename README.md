@@ -117,7 +117,7 @@ measured it. The targets are the customer's requirements.
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
-| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
+| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | -2.1 ps (fetch, missed) to 1383 ps | `make synth-B` |
 
 The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
@@ -158,9 +158,12 @@ found by a test, a proof or by reading.
   minimum delays are referenced to the ideal clock. Other units were not run.
 - `make synth` of the full top did not finish within the session, and the
   pipeline unit's synthesis did not either. The six units that finished meet
-  2500 ps before placement. The fetch unit's figure predates the I-cache, whose
-  F1 arbitration and F2 way select lie on the fetch unit's paths, and it has
-  not been synthesized again.
+  2500 ps before placement, except the fetch unit.
+- The fetch unit misses 2500 ps by 2.1 ps at the slow corner after synthesis
+  since the I-cache was added. The path runs from `primary_ctx` through the
+  choice of port S, the lookup of its predictor half and the return-stack push
+  into the return-stack entries, and had 103 ps before the I-cache terms joined
+  the port S choice.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
