@@ -118,6 +118,7 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC) | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
@@ -157,11 +158,15 @@ found by a test, a proof or by reading.
   1227.6 ps of setup slack, but one register path misses hold at the BC corner
   by less than 0.1 ps. The system register block was stopped in detailed
   routing after 51 minutes, and the other units were not run.
-- `make synth` of the full top did not finish within the session, and the
-  pipeline unit's synthesis did not either. The six units that finished meet
-  2500 ps before placement. The fetch unit's figure predates the I-cache, whose
-  F1 arbitration and F2 way select lie on the fetch unit's paths, and it has
-  not been synthesized again.
+- The full top misses 2500 ps at the WC corner after synthesis by 572.4 ps
+  (`make synth`, before the I-cache was added). The worst paths run from the
+  scheduler's ready queue through the trap unit's event decision and the
+  flush into the merge arbiters, and back into the trap unit's divide
+  tracking. The scheduler inputs of the trap unit and the flush into the merge
+  are not registered yet. The pipeline unit alone and the full top with the
+  I-cache have not been synthesized. The fetch unit's own figure predates the
+  I-cache, whose F1 arbitration and F2 way select lie on the fetch unit's
+  paths.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
