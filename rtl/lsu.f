@@ -3,4 +3,6 @@ rtl/lsu/dkd_stbuf.v
 rtl/lsu/dkd_dtcm.v
 rtl/lsu/dkd_lsu_wait.v
 rtl/lsu/dkd_lsu_io.v
+rtl/lsu/dkd_mshr.v
+rtl/lsu/dkd_dcache.v
 rtl/lsu/dkd_lsu.v

@@ -257,12 +257,12 @@ module dkd_pipe_ex1 (
   assign bp_upd_mispredict = br_mispredict_reg;
   assign bp_upd_info = br_info_reg;
 
-  // cache maintenance completes here as a no-op, so only loads and stores reach the lsu
-  assign ls_valid = ex1_legal3 && (ex1_fu3 == `DKD_FU_LSU);
+  // cache maintenance goes to the lsu with the loads and stores
+  assign ls_valid = ex1_legal3 && ((ex1_fu3 == `DKD_FU_LSU) || (ex1_fu3 == `DKD_FU_CMO));
   assign ls_ctx = ex1_ctx3;
   assign ls_seq = ex1_seq[LsSlot*SeqW+:SeqW];
   assign ls_op = ex1_uop3[`DKD_UOP_OP];
-  assign ls_cmo = 1'b0;
+  assign ls_cmo = (ex1_fu3 == `DKD_FU_CMO);
   assign ls_base = ex1_rs1[LsSlot*XLen+:XLen];
   assign ls_imm = ex1_uop3[`DKD_UOP_IMM];
   assign ls_wdata = ex1_rs2[LsSlot*XLen+:XLen];

@@ -260,7 +260,7 @@ module dkd_pipe_ex2 (
   end
 
   wire ex2_sys = (ex2_fu3 == `DKD_FU_SYS) && !ex2_uop3[`DKD_UOP_ILL];
-  wire ex2_load_wait = (ex2_fu3 == `DKD_FU_LSU) && ls_ex2_wait && !ls_ex2_fault;
+  wire ex2_load_wait = ((ex2_fu3 == `DKD_FU_LSU) || (ex2_fu3 == `DKD_FU_CMO)) && ls_ex2_wait && !ls_ex2_fault;
 
   // wb stage results
   reg [NSlot*XLen-1:0] ex2_wb_data;

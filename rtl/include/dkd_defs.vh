@@ -34,6 +34,26 @@
 `define DKD_CACHE_BASE 32'h8000_0000
 `define DKD_CACHE_AW 31
 
+// d-cache geometry and request kinds
+`define DKD_DC_WAYS 4
+`define DKD_DC_WAY_W 2
+`define DKD_DC_SET_W 7
+`define DKD_DC_TAG_W 18
+`define DKD_DC_LINE_W 26
+`define DKD_DC_MSHRS 4
+`define DKD_DC_MSHR_W 2
+`define DKD_DC_EBS 4
+`define DKD_DC_EB_W 2
+`define DKD_DC_RQ_W 3
+`define DKD_DC_RQ_LOAD 3'd0
+`define DKD_DC_RQ_SC 3'd1
+`define DKD_DC_RQ_CLEAN 3'd2
+`define DKD_DC_RQ_INVAL 3'd3
+`define DKD_DC_RQ_FLUSH 3'd4
+`define DKD_DC_RQ_CLEANALL 3'd5
+`define DKD_DC_RQ_INVALALL 3'd6
+`define DKD_DC_RQ_FLUSHALL 3'd7
+
 // major opcodes
 `define DKD_OPC_LOAD 7'b0000011
 `define DKD_OPC_CUSTOM0 7'b0001011

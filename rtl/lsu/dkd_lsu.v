@@ -93,6 +93,26 @@ module dkd_lsu (
     output wire                    dtcm_dma_rvalid,
     output wire [            31:0] dtcm_dma_rdata,
 
+    // d-cache refills and write-backs
+    output wire         dc_rd_valid,
+    input  wire         dc_rd_ready,
+    output wire [  1:0] dc_rd_mshr,
+    output wire [ 31:0] dc_rd_addr,
+    input  wire         line_beat_valid,
+    input  wire [  2:0] line_beat_id,
+    input  wire [  1:0] line_beat_index,
+    input  wire [127:0] line_beat_data,
+    input  wire         line_beat_err,
+    input  wire         line_beat_last,
+    output wire         dc_wb_valid,
+    input  wire         dc_wb_ready,
+    output wire [  1:0] dc_wb_tag,
+    output wire [ 31:0] dc_wb_addr,
+    output wire [511:0] dc_wb_data,
+    input  wire         dc_wb_resp_valid,
+    input  wire [  1:0] dc_wb_resp_tag,
+    input  wire         dc_wb_resp_err,
+
     // bus write error
     output wire                  buserr_set,
     output wire [`DKD_CTX_W-1:0] buserr_ctx,
@@ -106,11 +126,12 @@ module dkd_lsu (
   localparam integer CauseW = `DKD_CAUSE_W;
   localparam integer TcmAw = `DKD_DTCM_AW;
   localparam integer WordW = TcmAw - 2;
-  localparam integer GranW = TcmAw - 4;
+  localparam integer GranW = 28;
+  localparam integer RqW = `DKD_DC_RQ_W;
 
   // region codes, bit 1 marks the device-like regions
   localparam [1:0] RegionTcm = 2'b00;
-  localparam [1:0] RegionFault = 2'b01;
+  localparam [1:0] RegionCache = 2'b01;
   localparam [1:0] RegionSys = 2'b10;
   localparam [1:0] RegionDev = 2'b11;
 
@@ -121,6 +142,7 @@ module dkd_lsu (
   localparam [31:0] DtcmBase = `DKD_DTCM_BASE;
   localparam [31:0] SysBase = `DKD_SYS_BASE;
   localparam [31:0] DevBase = `DKD_DEV_BASE;
+  localparam [31:0] CacheBase = `DKD_CACHE_BASE;
 
   function automatic younger;
     input [SeqW-1:0] seq;
@@ -189,8 +211,32 @@ module dkd_lsu (
       end else if (address[31:`DKD_DEV_AW] == DevBase[31:`DKD_DEV_AW]) begin
         region_of = RegionDev;
       end else begin
-        region_of = RegionFault;
+        region_of = RegionCache;
       end
+    end
+  endfunction
+
+  function automatic mapped;
+    input [31:16] address;
+    begin
+      mapped = (address[31:TcmAw] == DtcmBase[31:TcmAw]) ||
+          (address[31:`DKD_SYS_AW] == SysBase[31:`DKD_SYS_AW]) ||
+          (address[31:`DKD_DEV_AW] == DevBase[31:`DKD_DEV_AW]) ||
+          (address[31:`DKD_CACHE_AW] == CacheBase[31:`DKD_CACHE_AW]);
+    end
+  endfunction
+
+  function automatic [RqW-1:0] cmo_kind;
+    input [`DKD_OP_W-1:0] op;
+    begin
+      case (op)
+        `DKD_CMO_DCLEAN: cmo_kind = `DKD_DC_RQ_CLEAN;
+        `DKD_CMO_DINVAL: cmo_kind = `DKD_DC_RQ_INVAL;
+        `DKD_CMO_DFLUSH: cmo_kind = `DKD_DC_RQ_FLUSH;
+        `DKD_CMO_DCLEANALL: cmo_kind = `DKD_DC_RQ_CLEANALL;
+        `DKD_CMO_DINVALALL: cmo_kind = `DKD_DC_RQ_INVALALL;
+        default: cmo_kind = `DKD_DC_RQ_FLUSHALL;
+      endcase
     end
   endfunction
 
@@ -218,6 +264,7 @@ module dkd_lsu (
   wire ex1_misalign = (ex1_size == SizeWord) ? (ex1_addr[1:0] != 2'b00) :
                       (ex1_size == SizeHalf) ? ex1_addr[0] : 1'b0;
   wire [1:0] ex1_region = region_of(ex1_addr[31:16]);
+  wire ex1_unmapped = ~mapped(ex1_addr[31:16]);
   wire [3:0] ex1_strb = byte_mask(ex1_size, ex1_addr[1:0]);
   wire [31:0] ex1_lanes = (ex1_size == SizeWord) ? ls_wdata :
                           (ex1_size == SizeHalf) ? {2{ls_wdata[15:0]}} : {4{ls_wdata[7:0]}};
@@ -230,6 +277,11 @@ module dkd_lsu (
   wire ld_gnt;
   wire [31:0] ld_rdata;
 
+  wire lk_valid = ls_valid & ex1_load & ~ex1_misalign & ~ex1_unmapped & (ex1_region == RegionCache);
+  wire lk_gnt;
+  wire lk_hit;
+  wire [31:0] lk_rdata;
+
   // ex2 stage
   reg ex2_valid_reg;
   reg [CtxW-1:0] ex2_ctx_reg;
@@ -238,6 +290,8 @@ module dkd_lsu (
   reg ex2_cmo_reg;
   reg [31:0] ex2_addr_reg;
   reg [1:0] ex2_region_reg;
+  reg ex2_unmapped_reg;
+  reg ex2_cgnt_reg;
   reg ex2_misalign_reg;
   reg [1:0] ex2_size_reg;
   reg [3:0] ex2_strb_reg;
@@ -259,6 +313,8 @@ module dkd_lsu (
     ex2_cmo_reg <= ls_cmo;
     ex2_addr_reg <= ex1_addr;
     ex2_region_reg <= ex1_region;
+    ex2_unmapped_reg <= ex1_unmapped;
+    ex2_cgnt_reg <= lk_gnt;
     ex2_misalign_reg <= ex1_misalign;
     ex2_size_reg <= ex1_size;
     ex2_strb_reg <= ex1_strb;
@@ -277,8 +333,9 @@ module dkd_lsu (
                                    (ex2_op_reg == `DKD_LSU_SW));
   wire ex2_access = ex2_load | ex2_store | ex2_sc;
   wire ex2_in_tcm = (ex2_region_reg == RegionTcm);
+  wire ex2_in_cache = (ex2_region_reg == RegionCache) & ~ex2_unmapped_reg;
   wire ex2_io = ex2_region_reg[1];
-  wire ex2_bad_region = (ex2_region_reg == RegionFault) | ((ex2_lr | ex2_sc) & ~ex2_in_tcm);
+  wire ex2_bad_region = ex2_unmapped_reg | ((ex2_lr | ex2_sc) & ~ex2_in_tcm & ~ex2_in_cache);
   wire ex2_fault = ex2_valid_reg & ex2_access & (ex2_misalign_reg | ex2_bad_region);
   wire ex2_load_side = ex2_load;
   wire [CauseW-1:0] ex2_cause =
@@ -304,25 +361,41 @@ module dkd_lsu (
   wire ex2_load_done = ex2_tcm_load & (ex2_forward | ex2_from_ram);
   wire ex2_load_wait = ex2_tcm_load & ~(ex2_forward | ex2_from_ram);
   wire ex2_io_wait = ex2_valid_reg & ex2_load & ex2_io & ~ex2_fault;
-  wire ex2_sc_wait = ex2_valid_reg & ex2_sc & ~ex2_fault;
+  wire ex2_sc_wait = ex2_valid_reg & ex2_sc & ex2_in_tcm & ~ex2_fault;
   wire ex2_fence_wait = ex2_valid_reg & ex2_fence;
+
+  // cacheable loads hit in ex2, everything else of the d-cache waits at wb
+  wire ex2_cache_load = ex2_valid_reg & ex2_load & ex2_in_cache & ~ex2_fault;
+  wire ex2_from_cache = ~ex2_fwd_hit & ex2_cgnt_reg & lk_hit;
+  wire ex2_cache_done = ex2_cache_load & (ex2_forward | ex2_from_cache);
+  wire ex2_cmo_op = (ex2_op_reg == `DKD_CMO_DCLEAN) | (ex2_op_reg == `DKD_CMO_DINVAL) |
+                    (ex2_op_reg == `DKD_CMO_DFLUSH);
+  wire ex2_cmo_all = (ex2_op_reg == `DKD_CMO_DCLEANALL) | (ex2_op_reg == `DKD_CMO_DINVALALL) |
+                     (ex2_op_reg == `DKD_CMO_DFLUSHALL);
+  wire ex2_cmo_cache = ex2_valid_reg & ex2_cmo_reg & ((ex2_cmo_op & ex2_in_cache) | ex2_cmo_all);
+  wire ex2_cache_wait = (ex2_cache_load & ~(ex2_forward | ex2_from_cache)) |
+                        (ex2_valid_reg & ex2_sc & ex2_in_cache & ~ex2_fault) | ex2_cmo_cache;
+  wire [RqW-1:0] ex2_cache_kind = ex2_cmo_reg ? cmo_kind(
+      ex2_op_reg
+  ) : ex2_sc ? `DKD_DC_RQ_SC : `DKD_DC_RQ_LOAD;
   wire ex2_store_done = ex2_valid_reg & ex2_store & ~ex2_fault;
 
   wire [31:0] ex2_load_data;
   dkd_lsu_align u_ex2_align (
       .op    (ex2_op_reg),
       .offset(ex2_addr_reg[1:0]),
-      .word  (ex2_forward ? ex2_fwd_data : ld_rdata),
+      .word  (ex2_forward ? ex2_fwd_data : ex2_in_cache ? lk_rdata : ld_rdata),
       .data  (ex2_load_data)
   );
 
   assign ls_ex2_valid = ex2_valid_reg;
-  assign ls_ex2_done  = ex2_load_done | ex2_store_done | (ex2_valid_reg & ex2_cmo_reg);
-  assign ls_ex2_wait  = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait;
-  assign ls_ex2_rdata = ex2_load_done ? ex2_load_data : 32'd0;
+  assign ls_ex2_done  = ex2_load_done | ex2_cache_done | ex2_store_done |
+                        (ex2_valid_reg & ex2_cmo_reg & ~ex2_cmo_cache);
+  assign ls_ex2_wait = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait | ex2_cache_wait;
+  assign ls_ex2_rdata = (ex2_load_done | ex2_cache_done) ? ex2_load_data : 32'd0;
   assign ls_ex2_fault = ex2_fault;
   assign ls_ex2_cause = ex2_fault ? ex2_cause : {CauseW{1'b0}};
-  assign ls_ex2_tval  = ex2_fault ? ex2_addr_reg : 32'd0;
+  assign ls_ex2_tval = ex2_fault ? ex2_addr_reg : 32'd0;
 
   wire ex2_push = ex2_store_done & ~ex2_kill;
   wire ex2_start = ls_ex2_wait & ~ex2_kill;
@@ -363,6 +436,18 @@ module dkd_lsu (
   wire [Ctx-1:0] resv_ok;
   wire [Ctx-1:0] io_pop;
 
+  wire [Ctx-1:0] rq_valid;
+  wire [Ctx*RqW-1:0] rq_kind;
+  wire [Ctx-1:0] rq_done;
+  wire [Ctx*32-1:0] rq_rdata;
+  wire [Ctx-1:0] rq_fault;
+  wire [Ctx-1:0] sd_done;
+  wire [Ctx-1:0] sd_drop;
+  wire [Ctx-1:0] dc_wb_busy;
+  wire cw_valid;
+  wire [CtxW-1:0] cw_ctx;
+  wire [31:4] cw_addr;
+
   genvar c;
   generate
     for (c = 0; c < Ctx; c = c + 1) begin : g_ctx
@@ -388,12 +473,12 @@ module dkd_lsu (
           .head_data    (head_data[c*32+:32]),
           .head_strb    (head_strb[c*4+:4]),
           .head_size    (head_size[c*2+:2]),
-          .fwd_addr     (ex2_addr_reg[TcmAw-1:2]),
+          .fwd_addr     (ex2_addr_reg[31:2]),
           .fwd_strb     (ex2_strb_reg),
           .fwd_hit      (fwd_hit[c]),
           .fwd_full     (fwd_full[c]),
           .fwd_data     (fwd_data[c*32+:32]),
-          .wait_addr    (wait_addr[c*32+2+:WordW]),
+          .wait_addr    (wait_addr[c*32+2+:30]),
           .wait_strb    (wait_strb[c*4+:4]),
           .wait_overlap (sb_overlap[c]),
           .free_cnt     (stbuf_free[c*3+:3]),
@@ -410,6 +495,8 @@ module dkd_lsu (
           .start_io     (ex2_io_wait),
           .start_sc     (ex2_sc_wait),
           .start_fence  (ex2_fence_wait),
+          .start_cache  (ex2_cache_wait),
+          .start_kind   (ex2_cache_kind),
           .start_seq    (ex2_seq_reg),
           .start_op     (ex2_op_reg),
           .start_addr   (ex2_addr_reg),
@@ -423,6 +510,7 @@ module dkd_lsu (
           .sb_cm_io     (sb_cm_io[c]),
           .sb_overlap   (sb_overlap[c]),
           .dev_idle     (dev_wr_idle[c]),
+          .wb_idle      (~dc_wb_busy[c]),
           .resv_ok      (resv_ok[c]),
           .rl_req       (wait_rl_req[c]),
           .rl_gnt       (rl_gnt && rl_pick[c]),
@@ -435,6 +523,11 @@ module dkd_lsu (
           .io_err       (io_err[c]),
           .sc_req       (wait_sc_req[c]),
           .sc_done      (wr_done[c] && wait_sc_req[c]),
+          .dc_req       (rq_valid[c]),
+          .dc_kind      (rq_kind[c*RqW+:RqW]),
+          .dc_done      (rq_done[c]),
+          .dc_rdata     (rq_rdata[c*32+:32]),
+          .dc_fault     (rq_fault[c]),
           .op           (wait_op[c*`DKD_OP_W+:`DKD_OP_W]),
           .addr         (wait_addr[c*32+:32]),
           .strb         (wait_strb[c*4+:4]),
@@ -537,24 +630,39 @@ module dkd_lsu (
   integer d;
 
   wire dma_write = dtcm_dma_gnt & dtcm_dma_we;
-  wire [GranW-1:0] dma_gran = dtcm_dma_addr[TcmAw-1:4];
+  wire [GranW-1:0] dma_gran = {DtcmBase[31:TcmAw], dtcm_dma_addr[TcmAw-1:4]};
   wire ex1_lr_read = ld_gnt & ex1_lr;
+  wire ex2_lr_cache = ex2_cache_done & ex2_lr & ~ex2_kill;
 
   always @* begin
     for (i = 0; i < Ctx; i = i + 1) begin
-      resv_set[i] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) || wait_resv_set[i];
-      resv_set_gran[i*GranW+:GranW] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) ? ex1_addr[TcmAw-1:4] :
-                                                                          wait_addr[i*32+4+:GranW];
+      resv_set[i] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) ||
+          (ex2_lr_cache && (ex2_ctx_reg == i[CtxW-1:0])) || wait_resv_set[i];
+      if (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) begin
+        resv_set_gran[i*GranW+:GranW] = ex1_addr[31:4];
+      end else if (ex2_lr_cache && (ex2_ctx_reg == i[CtxW-1:0])) begin
+        resv_set_gran[i*GranW+:GranW] = ex2_addr_reg[31:4];
+      end else begin
+        resv_set_gran[i*GranW+:GranW] = wait_addr[i*32+4+:GranW];
+      end
       resv_hit_old[i] = dma_write && (dma_gran == resv_gran_reg[i*GranW+:GranW]);
       resv_hit_new[i] = dma_write && (dma_gran == resv_set_gran[i*GranW+:GranW]);
       for (d = 0; d < Ctx; d = d + 1) begin
         if (d != i && wr_done[d]) begin
-          if (wr_addr[d*WordW+2+:GranW] == resv_gran_reg[i*GranW+:GranW]) begin
+          if ({DtcmBase[31:TcmAw], wr_addr[d*WordW+2+:TcmAw-4]} == resv_gran_reg[i*GranW+:GranW]) begin
             resv_hit_old[i] = 1'b1;
           end
-          if (wr_addr[d*WordW+2+:GranW] == resv_set_gran[i*GranW+:GranW]) begin
+          if ({DtcmBase[31:TcmAw], wr_addr[d*WordW+2+:TcmAw-4]} == resv_set_gran[i*GranW+:GranW]) begin
             resv_hit_new[i] = 1'b1;
           end
+        end
+      end
+      if (cw_valid && (cw_ctx != i[CtxW-1:0])) begin
+        if (cw_addr[31:4] == resv_gran_reg[i*GranW+:GranW]) begin
+          resv_hit_old[i] = 1'b1;
+        end
+        if (cw_addr[31:4] == resv_set_gran[i*GranW+:GranW]) begin
+          resv_hit_new[i] = 1'b1;
         end
       end
     end
@@ -589,6 +697,97 @@ module dkd_lsu (
           (resv_gran_reg[r*GranW+:GranW] == wait_addr[r*32+4+:GranW]);
     end
   endgenerate
+
+  // d-cache
+  reg [Ctx-1:0] sd_valid;
+  always @* begin
+    for (i = 0; i < Ctx; i = i + 1) begin
+      sd_valid[i] = head_valid[i] & (head_region[i*2+:2] == RegionCache);
+    end
+  end
+
+  wire dc_err_valid;
+  wire [CtxW-1:0] dc_err_ctx;
+  wire [31:0] dc_err_addr;
+
+  dkd_dcache u_dcache (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lk_valid        (lk_valid),
+      .lk_ctx          (ls_ctx),
+      .lk_addr         (ex1_addr[31:2]),
+      .lk_gnt          (lk_gnt),
+      .lk_hit          (lk_hit),
+      .lk_rdata        (lk_rdata),
+      .rq_valid        (rq_valid),
+      .rq_kind         (rq_kind),
+      .rq_addr         (wait_addr),
+      .rq_wdata        (wait_wdata),
+      .rq_resv         (resv_ok),
+      .rq_done         (rq_done),
+      .rq_rdata        (rq_rdata),
+      .rq_fault        (rq_fault),
+      .sd_valid        (sd_valid),
+      .sd_addr         (head_addr),
+      .sd_data         (head_data),
+      .sd_strb         (head_strb),
+      .sd_done         (sd_done),
+      .sd_drop         (sd_drop),
+      .cw_valid        (cw_valid),
+      .cw_ctx          (cw_ctx),
+      .cw_addr         (cw_addr),
+      .wb_busy         (dc_wb_busy),
+      .err_valid       (dc_err_valid),
+      .err_ctx         (dc_err_ctx),
+      .err_addr        (dc_err_addr),
+      .dc_rd_valid     (dc_rd_valid),
+      .dc_rd_ready     (dc_rd_ready),
+      .dc_rd_mshr      (dc_rd_mshr),
+      .dc_rd_addr      (dc_rd_addr),
+      .line_beat_valid (line_beat_valid),
+      .line_beat_id    (line_beat_id),
+      .line_beat_index (line_beat_index),
+      .line_beat_data  (line_beat_data),
+      .line_beat_err   (line_beat_err),
+      .line_beat_last  (line_beat_last),
+      .dc_wb_valid     (dc_wb_valid),
+      .dc_wb_ready     (dc_wb_ready),
+      .dc_wb_tag       (dc_wb_tag),
+      .dc_wb_addr      (dc_wb_addr),
+      .dc_wb_data      (dc_wb_data),
+      .dc_wb_resp_valid(dc_wb_resp_valid),
+      .dc_wb_resp_tag  (dc_wb_resp_tag),
+      .dc_wb_resp_err  (dc_wb_resp_err)
+  );
+
+  // bus write errors, a d-cache error that meets a device error waits a cycle
+  wire io_err_set;
+  wire [CtxW-1:0] io_err_ctx;
+  wire [31:0] io_err_addr;
+  reg held_valid_reg;
+  reg [CtxW-1:0] held_ctx_reg;
+  reg [31:0] held_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+    end else if (io_err_set) begin
+      held_valid_reg <= held_valid_reg | dc_err_valid;
+    end else begin
+      held_valid_reg <= held_valid_reg & dc_err_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((io_err_set && !held_valid_reg) || (!io_err_set && held_valid_reg)) begin
+      held_ctx_reg  <= dc_err_ctx;
+      held_addr_reg <= dc_err_addr;
+    end
+  end
+
+  assign buserr_set  = io_err_set | held_valid_reg | dc_err_valid;
+  assign buserr_ctx  = io_err_set ? io_err_ctx : held_valid_reg ? held_ctx_reg : dc_err_ctx;
+  assign buserr_addr = io_err_set ? io_err_addr : held_valid_reg ? held_addr_reg : dc_err_addr;
 
   // device-like requests
   reg [Ctx-1:0] dev_rd_req;
@@ -656,11 +855,11 @@ module dkd_lsu (
       .sr_rvalid    (sr_rvalid),
       .sr_rdata     (sr_rdata),
       .sr_err       (sr_err),
-      .buserr_set   (buserr_set),
-      .buserr_ctx   (buserr_ctx),
-      .buserr_addr  (buserr_addr)
+      .buserr_set   (io_err_set),
+      .buserr_ctx   (io_err_ctx),
+      .buserr_addr  (io_err_addr)
   );
 
-  assign sb_pop = (wr_done & ~wait_sc_req) | io_pop;
+  assign sb_pop = (wr_done & ~wait_sc_req) | io_pop | sd_done | sd_drop;
 
 endmodule

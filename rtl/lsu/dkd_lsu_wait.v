@@ -5,16 +5,18 @@ module dkd_lsu_wait (
     input wire rst_n,
 
     // operation handed over from ex2
-    input wire                  start,
-    input wire                  start_load,
-    input wire                  start_io,
-    input wire                  start_sc,
-    input wire                  start_fence,
-    input wire [`DKD_SEQ_W-1:0] start_seq,
-    input wire [ `DKD_OP_W-1:0] start_op,
-    input wire [          31:0] start_addr,
-    input wire [           3:0] start_strb,
-    input wire [          31:0] start_wdata,
+    input wire                    start,
+    input wire                    start_load,
+    input wire                    start_io,
+    input wire                    start_sc,
+    input wire                    start_fence,
+    input wire                    start_cache,
+    input wire [`DKD_DC_RQ_W-1:0] start_kind,
+    input wire [  `DKD_SEQ_W-1:0] start_seq,
+    input wire [   `DKD_OP_W-1:0] start_op,
+    input wire [            31:0] start_addr,
+    input wire [             3:0] start_strb,
+    input wire [            31:0] start_wdata,
 
     // flush and go of this context
     input wire                  fl_kill_all,
@@ -27,6 +29,7 @@ module dkd_lsu_wait (
     input wire sb_cm_io,
     input wire sb_overlap,
     input wire dev_idle,
+    input wire wb_idle,
     input wire resv_ok,
 
     // d-tcm retry
@@ -45,6 +48,13 @@ module dkd_lsu_wait (
     // sc write
     output wire sc_req,
     input  wire sc_done,
+
+    // d-cache request
+    output wire                    dc_req,
+    output wire [`DKD_DC_RQ_W-1:0] dc_kind,
+    input  wire                    dc_done,
+    input  wire [            31:0] dc_rdata,
+    input  wire                    dc_fault,
 
     // record
     output wire [`DKD_OP_W-1:0] op,
@@ -73,6 +83,7 @@ module dkd_lsu_wait (
   localparam [3:0] StIoWait = 4'd6;
   localparam [3:0] StScWrite = 4'd7;
   localparam [3:0] StDone = 4'd8;
+  localparam [3:0] StCache = 4'd9;
 
   localparam [31:0] ScFail = 32'd1;
 
@@ -82,6 +93,8 @@ module dkd_lsu_wait (
   reg kind_io_reg;
   reg kind_sc_reg;
   reg kind_fence_reg;
+  reg kind_cache_reg;
+  reg [`DKD_DC_RQ_W-1:0] cache_kind_reg;
   reg sticky_reg;
   reg sticky_next;
   reg [SeqW-1:0] seq_reg;
@@ -96,6 +109,8 @@ module dkd_lsu_wait (
   reg clear_resv;
 
   wire lr = (op_reg == `DKD_LSU_LR);
+  wire cache_load = (cache_kind_reg == `DKD_DC_RQ_LOAD);
+  wire cache_sc = (cache_kind_reg == `DKD_DC_RQ_SC);
   wire [SeqW-1:0] distance = seq_reg - fl_seq;
   wire is_younger = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
   wire kill = (state_reg != StIdle) & ~sticky_reg & (fl_kill_all | (fl_kill_young & is_younger));
@@ -104,7 +119,7 @@ module dkd_lsu_wait (
   dkd_lsu_align u_align (
       .op    (op_reg),
       .offset(addr_reg[1:0]),
-      .word  ((state_reg == StData) ? rl_rdata : io_rdata),
+      .word  ((state_reg == StData) ? rl_rdata : (state_reg == StCache) ? dc_rdata : io_rdata),
       .data  (aligned)
   );
 
@@ -123,7 +138,13 @@ module dkd_lsu_wait (
             state_next = StRetry;
           end else if (kind_io_reg && !sb_cm_io && dev_idle) begin
             state_next = StIoReq;
-          end else if (kind_fence_reg && !sb_cm_any && dev_idle) begin
+          end else if (kind_cache_reg && cache_load && !sb_overlap) begin
+            state_next = StCache;
+          end else if (kind_cache_reg && !cache_load && !sb_cm_any) begin
+            // a cacheable sc.w cannot be flushed once it has asked the cache
+            state_next  = StCache;
+            sticky_next = cache_sc;
+          end else if (kind_fence_reg && !sb_cm_any && dev_idle && wb_idle) begin
             state_next = StDone;
             rdata_next = 32'd0;
           end else if (kind_sc_reg && !sb_cm_any) begin
@@ -184,6 +205,16 @@ module dkd_lsu_wait (
           clear_resv = 1'b1;
         end
       end
+      StCache: begin
+        if (kill) begin
+          state_next = StIdle;
+        end else if (dc_done) begin
+          state_next = StDone;
+          rdata_next = (cache_load && !dc_fault) ? aligned : (cache_sc ? dc_rdata : 32'd0);
+          fault_next = dc_fault;
+          clear_resv = cache_sc;
+        end
+      end
       StDone: begin
         state_next  = StIdle;
         sticky_next = 1'b0;
@@ -209,6 +240,7 @@ module dkd_lsu_wait (
       kind_io_reg <= 1'b0;
       kind_sc_reg <= 1'b0;
       kind_fence_reg <= 1'b0;
+      kind_cache_reg <= 1'b0;
     end else begin
       state_reg  <= state_next;
       sticky_reg <= sticky_next;
@@ -218,6 +250,7 @@ module dkd_lsu_wait (
         kind_io_reg <= start_io;
         kind_sc_reg <= start_sc;
         kind_fence_reg <= start_fence;
+        kind_cache_reg <= start_cache;
       end
     end
   end
@@ -229,6 +262,7 @@ module dkd_lsu_wait (
       addr_reg  <= start_addr;
       strb_reg  <= start_strb;
       wdata_reg <= start_wdata;
+      cache_kind_reg <= start_kind;
     end
     rdata_reg <= rdata_next;
   end
@@ -243,7 +277,9 @@ module dkd_lsu_wait (
   // out then because it could no longer be flushed
   assign io_req = (state_reg == StIoReq) & go & ~kill;
   assign sc_req = (state_reg == StScWrite) & resv_ok;
-  assign resv_set = (state_reg == StRetry) & rl_gnt & lr;
+  assign dc_req = (state_reg == StCache) & ~kill;
+  assign dc_kind = cache_kind_reg;
+  assign resv_set = ((state_reg == StRetry) & rl_gnt & lr) | ((state_reg == StCache) & dc_done & lr & ~dc_fault);
   assign resv_clear = clear_resv;
 
   assign done = (state_reg == StDone);

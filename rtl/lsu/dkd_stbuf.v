@@ -30,16 +30,16 @@ module dkd_stbuf (
     output wire [ 1:0] head_size,
 
     // forwarding lookup for the load in ex2
-    input  wire [`DKD_DTCM_AW-1:2] fwd_addr,
-    input  wire [             3:0] fwd_strb,
-    output reg                     fwd_hit,
-    output reg                     fwd_full,
-    output reg  [            31:0] fwd_data,
+    input  wire [31:2] fwd_addr,
+    input  wire [ 3:0] fwd_strb,
+    output reg         fwd_hit,
+    output reg         fwd_full,
+    output reg  [31:0] fwd_data,
 
     // overlap with committed entries, for the load waiting at wb
-    input  wire [`DKD_DTCM_AW-1:2] wait_addr,
-    input  wire [             3:0] wait_strb,
-    output wire                    wait_overlap,
+    input  wire [31:2] wait_addr,
+    input  wire [ 3:0] wait_strb,
+    output wire        wait_overlap,
 
     // status
     output wire [2:0] free_cnt,
@@ -51,10 +51,9 @@ module dkd_stbuf (
   localparam integer Depth = 4;
   localparam integer SeqW = `DKD_SEQ_W;
   localparam [SeqW-1:0] SeqWindow = 1 << (SeqW - 1);
-  localparam integer WordW = `DKD_DTCM_AW - 2;
-  // region bit 1 marks the device-like regions, 2'b00 is the d-tcm
+  // region bit 1 marks the device-like regions, the d-tcm and the cacheable
+  // region forward
   localparam integer IoBit = 1;
-  localparam [1:0] RegionTcm = 2'b00;
 
   reg [Depth-1:0] valid_reg;
   reg [Depth-1:0] committed_reg;
@@ -168,16 +167,16 @@ module dkd_stbuf (
   assign head_strb   = strb_reg[3:0];
   assign head_size   = size_reg[1:0];
 
-  // d-tcm entries that share bytes with a word
+  // memory entries that share bytes with a word
   reg [Depth-1:0] fwd_match;
   reg [Depth-1:0] wait_match;
 
   always @* begin
     for (i = 0; i < Depth; i = i + 1) begin
-      fwd_match[i] = valid_reg[i] && (region_reg[i*2+:2] == RegionTcm) &&
-          (addr_reg[i*32+2+:WordW] == fwd_addr) && ((strb_reg[i*4+:4] & fwd_strb) != 4'd0);
-      wait_match[i] = valid_reg[i] && committed_now[i] && (region_reg[i*2+:2] == RegionTcm) &&
-          (addr_reg[i*32+2+:WordW] == wait_addr) && ((strb_reg[i*4+:4] & wait_strb) != 4'd0);
+      fwd_match[i] = valid_reg[i] && !region_reg[i*2+IoBit] &&
+          (addr_reg[i*32+2+:30] == fwd_addr) && ((strb_reg[i*4+:4] & fwd_strb) != 4'd0);
+      wait_match[i] = valid_reg[i] && committed_now[i] && !region_reg[i*2+IoBit] &&
+          (addr_reg[i*32+2+:30] == wait_addr) && ((strb_reg[i*4+:4] & wait_strb) != 4'd0);
     end
   end
 

@@ -422,6 +422,26 @@ module dkd_top (
       .cnt_retire_ops   (cnt_retire_ops)
   );
 
+  // d-cache refills and write-backs
+  wire         dc_rd_valid;
+  wire         dc_rd_ready;
+  wire [  1:0] dc_rd_mshr;
+  wire [ 31:0] dc_rd_addr;
+  wire         line_beat_valid;
+  wire [  2:0] line_beat_id;
+  wire [  1:0] line_beat_index;
+  wire [127:0] line_beat_data;
+  wire         line_beat_err;
+  wire         line_beat_last;
+  wire         dc_wb_valid;
+  wire         dc_wb_ready;
+  wire [  1:0] dc_wb_tag;
+  wire [ 31:0] dc_wb_addr;
+  wire [511:0] dc_wb_data;
+  wire         dc_wb_resp_valid;
+  wire [  1:0] dc_wb_resp_tag;
+  wire         dc_wb_resp_err;
+
   dkd_lsu u_lsu (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -497,6 +517,24 @@ module dkd_top (
       .dtcm_dma_rdata   (dtcm_dma_rdata),
       .buserr_set       (buserr_set),
       .buserr_ctx       (buserr_ctx),
+      .dc_rd_valid      (dc_rd_valid),
+      .dc_rd_ready      (dc_rd_ready),
+      .dc_rd_mshr       (dc_rd_mshr),
+      .dc_rd_addr       (dc_rd_addr),
+      .line_beat_valid  (line_beat_valid),
+      .line_beat_id     (line_beat_id),
+      .line_beat_index  (line_beat_index),
+      .line_beat_data   (line_beat_data),
+      .line_beat_err    (line_beat_err),
+      .line_beat_last   (line_beat_last),
+      .dc_wb_valid      (dc_wb_valid),
+      .dc_wb_ready      (dc_wb_ready),
+      .dc_wb_tag        (dc_wb_tag),
+      .dc_wb_addr       (dc_wb_addr),
+      .dc_wb_data       (dc_wb_data),
+      .dc_wb_resp_valid (dc_wb_resp_valid),
+      .dc_wb_resp_tag   (dc_wb_resp_tag),
+      .dc_wb_resp_err   (dc_wb_resp_err),
       .buserr_addr      (buserr_addr)
   );
 
@@ -582,7 +620,7 @@ module dkd_top (
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // the cache ports stay idle until the caches are connected
+  // the i-cache ports stay idle until the i-cache is connected
   dkd_axi_master u_axi_master (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -610,24 +648,24 @@ module dkd_top (
       .ic_rd_ready     (),
       .ic_rd_slot      (1'b0),
       .ic_rd_addr      (32'd0),
-      .dc_rd_valid     (1'b0),
-      .dc_rd_ready     (),
-      .dc_rd_mshr      (2'd0),
-      .dc_rd_addr      (32'd0),
-      .line_beat_valid (),
-      .line_beat_id    (),
-      .line_beat_index (),
-      .line_beat_data  (),
-      .line_beat_err   (),
-      .line_beat_last  (),
-      .dc_wb_valid     (1'b0),
-      .dc_wb_ready     (),
-      .dc_wb_tag       (2'd0),
-      .dc_wb_addr      (32'd0),
-      .dc_wb_data      (512'd0),
-      .dc_wb_resp_valid(),
-      .dc_wb_resp_tag  (),
-      .dc_wb_resp_err  (),
+      .dc_rd_valid     (dc_rd_valid),
+      .dc_rd_ready     (dc_rd_ready),
+      .dc_rd_mshr      (dc_rd_mshr),
+      .dc_rd_addr      (dc_rd_addr),
+      .line_beat_valid (line_beat_valid),
+      .line_beat_id    (line_beat_id),
+      .line_beat_index (line_beat_index),
+      .line_beat_data  (line_beat_data),
+      .line_beat_err   (line_beat_err),
+      .line_beat_last  (line_beat_last),
+      .dc_wb_valid     (dc_wb_valid),
+      .dc_wb_ready     (dc_wb_ready),
+      .dc_wb_tag       (dc_wb_tag),
+      .dc_wb_addr      (dc_wb_addr),
+      .dc_wb_data      (dc_wb_data),
+      .dc_wb_resp_valid(dc_wb_resp_valid),
+      .dc_wb_resp_tag  (dc_wb_resp_tag),
+      .dc_wb_resp_err  (dc_wb_resp_err),
       .m_axi_awid      (m_axi_awid),
       .m_axi_awaddr    (m_axi_awaddr),
       .m_axi_awlen     (m_axi_awlen),

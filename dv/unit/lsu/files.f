@@ -3,11 +3,14 @@ rtl/lsu/dkd_stbuf.v
 rtl/lsu/dkd_dtcm.v
 rtl/lsu/dkd_lsu_wait.v
 rtl/lsu/dkd_lsu_io.v
+rtl/lsu/dkd_mshr.v
+rtl/lsu/dkd_dcache.v
 rtl/lsu/dkd_lsu.v
 rtl/common/dkd_ram_sp.v
 rtl/common/dkd_fifo.v
 dv/assert/dkd_dtcm_chk.sv
 dv/assert/dkd_stbuf_chk.sv
+dv/assert/dkd_dcache_chk.sv
 dv/assert/dkd_lsu_chk.sv
 dv/assert/dkd_lsu_io_chk.sv
 dv/assert/dkd_lsu_wait_chk.sv

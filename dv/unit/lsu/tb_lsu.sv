@@ -164,6 +164,24 @@ module tb_lsu;
       .dtcm_dma_wstrb   (dma_wstrb),
       .dtcm_dma_rvalid  (dma_rvalid),
       .dtcm_dma_rdata   (dma_rdata),
+      .dc_rd_valid      (),
+      .dc_rd_ready      (1'b0),
+      .dc_rd_mshr       (),
+      .dc_rd_addr       (),
+      .line_beat_valid  (1'b0),
+      .line_beat_id     (3'd0),
+      .line_beat_index  (2'd0),
+      .line_beat_data   (128'd0),
+      .line_beat_err    (1'b0),
+      .line_beat_last   (1'b0),
+      .dc_wb_valid      (),
+      .dc_wb_ready      (1'b0),
+      .dc_wb_tag        (),
+      .dc_wb_addr       (),
+      .dc_wb_data       (),
+      .dc_wb_resp_valid (1'b0),
+      .dc_wb_resp_tag   (2'd0),
+      .dc_wb_resp_err   (1'b0),
       .buserr_set       (buserr_set),
       .buserr_ctx       (buserr_ctx),
       .buserr_addr      (buserr_addr)
@@ -254,13 +272,17 @@ module tb_lsu;
     return a >= Dev && a < 32'h8000_0000;
   endfunction
 
+  function automatic bit in_cache(logic [31:0] a);
+    return a >= 32'h8000_0000;
+  endfunction
+
   // expected exception cause, 0 when the access is legal
   function automatic logic [31:0] fault_of(logic [4:0] op, logic [31:0] a);
     bit load_side = is_load(op);
     bit reserved = (op == `DKD_LSU_LR) || (op == `DKD_LSU_SC);
     if (!is_load(op) && !is_store(op) && op != `DKD_LSU_SC) return 0;
     if (a % size_of(op) != 0) return load_side ? `DKD_EXC_LOAD_MISALIGN : `DKD_EXC_STORE_MISALIGN;
-    if (!(in_tcm(a) || ((in_sys(a) || in_dev(a)) && !reserved)))
+    if (!(in_tcm(a) || in_cache(a) || ((in_sys(a) || in_dev(a)) && !reserved)))
       return load_side ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT;
     return 0;
   endfunction
@@ -807,12 +829,12 @@ module tb_lsu;
     ex(0, 10, `DKD_LSU_LW, Tcm + 32'h102);
     ex(0, 10, `DKD_LSU_SH, Tcm + 32'h101);
     ex(0, 10, `DKD_LSU_LW, 32'h0000_0100);
-    ex(0, 10, `DKD_LSU_SW, 32'h8000_0000);
+    ex(0, 10, `DKD_LSU_SW, 32'h0006_0000);
     ex(0, 10, `DKD_LSU_LR, Dev);
     ex(0, 10, `DKD_LSU_SC, Dev);
     ex(0, 10, `DKD_LSU_SC, Tcm + 32'h102);
     ex(0, 10, `DKD_LSU_LW, 32'h3000_0000);
-    ex(0, 10, `DKD_CMO_DFLUSH, 32'h8000_0000, 0, 1);
+    ex(0, 10, `DKD_CMO_DFLUSH, Tcm + 32'h100, 0, 1);
 
     // the youngest overlapping entry wins
     ex(0, 11, `DKD_LSU_SW, Tcm + 32'h500, 32'h1111_1111);
