@@ -118,6 +118,11 @@ Left out
   and errors, and the message model leaves out the cycle timing.
 * Store buffers deeper than one entry, interrupt flushes other than of LR.W,
   and more than two contexts.
+* CMOs in the port pipeline. Two races of a DFLUSH write-back were found
+  in simulation instead: a refill that took the way of a flushed line before
+  the write-back had read it, and a drain granted beside the CMO in C2 that
+  wrote the line during its write-back. The design description gives the
+  fixes.
 * Unbounded operation streams. Two operations per context keep every
   configuration under five minutes. With three, the message model does not
   finish in five minutes.

@@ -311,7 +311,7 @@ free MSHR when no MSHR holds another line of the same set, and else retries
 when an MSHR finishes. A miss that matches an MSHR finishing in the same cycle
 retries instead of joining it. The MSHR chooses its victim in C2: the lowest
 invalid way, else the way named by a two-bit counter that advances at every
-allocation. The victim's valid and dirty bits are sampled and its valid bit
+allocation that finds every way valid. The victim's valid and dirty bits are sampled and its valid bit
 cleared at the victim's first read. A dirty victim is read in four cycles
 into a free entry of the four-entry eviction buffer and written back as one
 burst. The MSHR then sends its read, one INCR burst of four 128-bit beats on
@@ -336,8 +336,12 @@ The CMOs run from WB once the context's store buffer is empty. DCLEAN,
 DFLUSH and DINVAL look up their line and wait while it has an MSHR or an
 unanswered write-back. DCLEAN writes a dirty line back and keeps it valid and
 clean, DFLUSH writes it back and invalidates it, and DINVAL invalidates it and
-drops its data. The operation completes once the write-back is in the
-eviction buffer. DCLEANALL and DFLUSHALL walk the sets in order, and within a
+drops its data. The operation completes once the write-back has started. A
+write-back reads the line in four cycles after its start, and no store or
+SC.W is served meanwhile. A flushed line stays valid until its last group is
+read, so that no refill takes the way before then. No store or SC.W is
+granted C1 while a CMO is in C2, because the CMO may start a write-back of the
+line that the store would hit. DCLEANALL and DFLUSHALL walk the sets in order, and within a
 set clean or flush each valid way in way order. DINVALALL clears every valid
 and dirty bit in one cycle. FENCE waits, besides its other conditions, until
 every write-back that a CMO of its context started has its response.
@@ -345,7 +349,9 @@ every write-back that a CMO of its context started has its response.
 LR.W on a cacheable line reads through the cache like a load. A store or SC.W
 of another context that writes the cache clears the reservation when its
 granule matches. SC.W runs from WB like the D-TCM one, looks its line up, and
-on a hit writes if the reservation holds. A miss allocates and retries.
+on a hit writes if the reservation holds. A miss allocates and retries. A
+cacheable SC.W cannot be flushed once it has asked the cache, and it returns 1
+when its refill ends with an error.
 
 The D-cache is not reached by DMA, and debug memory accesses bypass it.
 
@@ -354,7 +360,7 @@ Port             Dir    Width   Description
 ================ ====== ======= ===============================================================
 ``lk_valid``     in     1       cacheable load or LR.W in EX1
 ``lk_ctx``       in     2       its context
-``lk_addr``      in     32      its address
+``lk_addr``      in     30      its word address, bits 31:2
 ``lk_gnt``       out    1       the lookup has C1 in this cycle
 ``lk_hit``       out    1       in the next cycle (EX2), the granted lookup hit
 ``lk_rdata``     out    32      in the next cycle, the addressed word
@@ -375,7 +381,7 @@ Port             Dir    Width   Description
 ``sd_drop``      out    4       the head was dropped after a refill error
 ``cw_valid``     out    1       a store or SC.W wrote the cache
 ``cw_ctx``       out    2       its context
-``cw_addr``      out    32      its address
+``cw_addr``      out    28      its granule, address bits 31:4
 ``wb_busy``      out    4       a write-back started by a CMO of the context is unanswered
 ``err_valid``    out    1       a write-back error or a dropped drain
 ``err_ctx``      out    2       the context whose miss, drain or CMO started it

@@ -94,8 +94,8 @@ that none does yet.
    * - R16
      - FENCE completes while a device write has no response, so another context can read the old device value.
      - data corruption
-     - FENCE also waits for every device write response of its context.
-     - ``review_r16``, ``review_r16_bhold``
+     - FENCE also waits for every device write response of its context, and for every D-cache write-back that a CMO of its context started.
+     - ``review_r16``, ``review_r16_bhold``, ``dcache_clean_twice``
    * - R17
      - SC.W writes in EX2 and its packet is then flushed by an interrupt, leaving the lock held by nobody.
      - hang

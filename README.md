@@ -23,7 +23,7 @@ set in the custom opcode space.
    |        |                                       | slot 3            |
    |        |         +-----------+   +-------------v---------------+   |
    |        |         | dkd_sched |   | dkd_lsu                     |   |
-   |        |         +-----------+   |  D-TCM 4 banks, store bufs  |   |
+   |        |         +-----------+   |  D-TCM, D-cache, store bufs |   |
    |        |                         +------+---------------+------+   |
    |        | itcm dma        dtcm dma ^     | device        | sysreg   |
    |  +-----+-------------------------+-+  +-v-------------+ +v------+  |
@@ -50,6 +50,10 @@ set in the custom opcode space.
 - 128 KB D-TCM in four banks with the primary first, per-context four-entry
   store buffers with forwarding, LR/SC, and read-modify-write that loses no
   concurrent DMA write.
+- 32 KB four-way write-back D-cache with 64-byte lines, two-cycle hit
+  load-to-use, four MSHRs so that a miss stalls only its own context, a
+  four-entry eviction buffer, cache maintenance by address and whole cache,
+  and LR/SC on cacheable lines.
 - Shared radix-4 divider that parks a secondary divide when the primary needs
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
@@ -125,9 +129,16 @@ found by a test, a proof or by reading.
   local interrupt are not built. The thread operations raise an
   illegal-instruction trap, so review cases R7, R8 and R18 and the corner case
   of an exit while a joiner sleeps and the ready queue is full are not covered.
-- The I-cache, the D-cache and its MSHRs are not built. The cacheable region
-  faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
-  unused.
+- The I-cache is not built, so fetch from the cacheable region faults and
+  read IDs 4 and 5 are unused.
+- The D-cache serves one store or SC.W at a time, from its read to its write,
+  so drains into the D-cache run at one per three cycles at best.
+- A dropped D-cache drain reported in the same cycle as a D-cache write-back
+  error, or a D-cache error that meets a device write error while another
+  D-cache error waits, loses its `BUSERR` bit and address.
+- No directed test resets the complex with D-cache fills and write-backs
+  outstanding, and no directed test injects an error on a refill or a
+  write-back. LR/SC between contexts on a cacheable lock has no directed test.
 - The MPU is not built, and its CSRs are illegal.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
