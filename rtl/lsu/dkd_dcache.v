@@ -315,16 +315,23 @@ module dkd_dcache (
   wire [63:0] beat_row = mshr_row[beat_mshr*64+:64];
   wire [TagW-1:0] beat_tag = mshr_line[beat_mshr*LineW+SetW+:TagW];
 
+  // the ex1 load yields c1 to the queue after it has kept it from a waiting
+  // request for seven cycles in a row, so that misses and drains progress
+  reg [2:0] starve_reg;
+  reg victim_any;
+  reg pick_any;
+  wire queue_waiting = job_valid_reg | victim_any | pick_any;
+  wire load_yields = (starve_reg == 3'd7);
+
   wire c1_beat = beat_mine;
   wire c1_write = ~c1_beat & pw_valid_reg;
-  wire c1_load = ~c1_beat & ~pw_valid_reg & lk_valid;
-  wire c1_queue = ~c1_beat & ~pw_valid_reg & ~lk_valid;
+  wire c1_load = ~c1_beat & ~pw_valid_reg & lk_valid & ~load_yields;
+  wire c1_queue = ~c1_beat & ~pw_valid_reg & (~lk_valid | load_yields);
 
   wire c1_job = c1_queue & job_valid_reg;
 
   // victim start, never beside a cmo step in c2
   reg [MshrW-1:0] victim_id;
-  reg victim_any;
   always @* begin
     victim_id  = {MshrW{1'b0}};
     victim_any = 1'b0;
@@ -358,7 +365,6 @@ module dkd_dcache (
   end
 
   reg [ReqW-1:0] pick;
-  reg pick_any;
   integer r;
   reg [ReqW-1:0] idx;
   always @* begin
@@ -773,7 +779,13 @@ module dkd_dcache (
       job_valid_reg <= 1'b0;
       c2_src_reg <= SrcNone;
       rr_reg <= {ReqW{1'b0}};
+      starve_reg <= 3'd0;
     end else begin
+      if (c1_load && queue_waiting) begin
+        starve_reg <= starve_reg + 1'b1;
+      end else if (!c1_beat && !c1_write) begin
+        starve_reg <= 3'd0;
+      end
       valid_reg <= valid_next;
       dirty_reg <= dirty_next;
       if (repl_step) begin
