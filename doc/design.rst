@@ -294,6 +294,10 @@ C1 serves one request, in this order:
    the store-buffer drains, the victim reads of the MSHRs, the whole-cache
    walk and the write-back reads of cleans.
 
+The load in EX1 gives C1 up to the queue after it has taken C1 from a waiting
+queued request in seven cycles in a row, so that a stream of hits cannot
+starve misses and drains.
+
 A load granted in EX1 compares in EX2, and a hit gives its data there, so a
 cacheable hit has the two-cycle load-to-use of the D-TCM. A load that misses,
 or that loses C1 to a higher-priority request, waits at WB while the younger
