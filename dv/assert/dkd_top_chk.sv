@@ -270,17 +270,24 @@ module dkd_top_chk (
     return addr >= 32'h4000_0000 && addr < 32'h8000_0000;
   endfunction
 
-  // device accesses are single uncached beats of 1, 2 or 4 bytes
+  function automatic bit line_address(bit [31:0] addr);
+    return addr[31] && addr[5:0] == 6'd0;
+  endfunction
+
+  // device accesses are single uncached beats of 1, 2 or 4 bytes, cache lines
+  // four beats of 16 bytes
   a_m_aw_shape: assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
-      m_axi_awid == 3'd0 && m_axi_awlen == 8'd0 && m_axi_awsize <= 3'd2 && m_axi_awburst == 2'b01 &&
-      !m_axi_awlock && m_axi_awcache == 4'd0 && m_axi_awprot == 3'd0 && device_address(m_axi_awaddr))
+      m_axi_awburst == 2'b01 && !m_axi_awlock && m_axi_awcache == 4'd0 && m_axi_awprot == 3'd0 &&
+      ((m_axi_awid == 3'd0 && m_axi_awlen == 8'd0 && m_axi_awsize <= 3'd2 && device_address(m_axi_awaddr)) ||
+       (m_axi_awid[2] && m_axi_awlen == 8'd3 && m_axi_awsize == 3'd4 && line_address(m_axi_awaddr))))
     else $error("m_axi: write id %0d addr %08x len %0d size %0d burst %0d lock %0d cache %0d prot %0d",
                 m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
                 m_axi_awcache, m_axi_awprot);
   a_m_ar_shape: assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-      (m_axi_arid == 3'd6 || m_axi_arid == 3'd7) && m_axi_arlen == 8'd0 && m_axi_arsize <= 3'd2 &&
       m_axi_arburst == 2'b01 && !m_axi_arlock && m_axi_arcache == 4'd0 && m_axi_arprot == 3'd0 &&
-      device_address(m_axi_araddr))
+      (((m_axi_arid == 3'd6 || m_axi_arid == 3'd7) && m_axi_arlen == 8'd0 && m_axi_arsize <= 3'd2 &&
+        device_address(m_axi_araddr)) ||
+       (m_axi_arid <= 3'd5 && m_axi_arlen == 8'd3 && m_axi_arsize == 3'd4 && line_address(m_axi_araddr))))
     else $error("m_axi: read id %0d addr %08x len %0d size %0d burst %0d lock %0d cache %0d prot %0d",
                 m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arlock,
                 m_axi_arcache, m_axi_arprot);
@@ -305,8 +312,12 @@ module dkd_top_chk (
       writes_open = 0;
     end else begin
       if (m_axi_awvalid && m_axi_awready) begin
-        aw_lanes.push_back(((16'd1 << (1 << m_axi_awsize)) - 16'd1) << m_axi_awaddr[3:0]);
-        writes_open++;
+        if (m_axi_awid == 3'd0) begin
+          aw_lanes.push_back(((16'd1 << (1 << m_axi_awsize)) - 16'd1) << m_axi_awaddr[3:0]);
+          writes_open++;
+        end else begin
+          repeat (int'(m_axi_awlen) + 1) aw_lanes.push_back(16'hFFFF);
+        end
       end
       if (m_axi_wvalid && m_axi_wready) w_strobes.push_back(m_axi_wstrb);
       while (aw_lanes.size() != 0 && w_strobes.size() != 0) begin
@@ -315,9 +326,9 @@ module dkd_top_chk (
         void'(aw_lanes.pop_front());
         void'(w_strobes.pop_front());
       end
-      if (m_axi_bvalid && m_axi_bready) writes_open--;
-      if (m_axi_arvalid && m_axi_arready) reads_open++;
-      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_open--;
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == 3'd0) writes_open--;
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid >= 3'd6) reads_open++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid >= 3'd6) reads_open--;
       a_m_reads_open: assert (reads_open <= MAX_DEVICE_READS)
       else $error("m_axi: %0d device reads outstanding", reads_open);
       a_m_writes_open: assert (writes_open <= MAX_DEVICE_WRITES)

@@ -139,6 +139,10 @@ found by a test, a proof or by reading.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
   error, or a D-cache error that meets a device write error while another
   D-cache error waits, loses its `BUSERR` bit and address.
+- The reference model faults loads and stores to the cacheable region, so the
+  D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock` and their
+  backpressure runs) fail against it at their first cacheable access and are
+  listed as known.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a refill or a
   write-back. LR/SC between contexts on a cacheable lock has no directed test.
@@ -163,8 +167,8 @@ found by a test, a proof or by reading.
   context in WFI.
 - DMA that keeps writing one D-TCM word makes a secondary read-modify-write of
   that word restart without bound.
-- LR.W sets its reservation at its bank read even when its packet is flushed
-  later.
+- LR.W sets its reservation at its bank or D-cache read even when its packet
+  is flushed later.
 - Local interrupts (bus error, scheduler) do not give their handler's first
   packet the highest secondary priority.
 - Traps and interrupts do not repair the predictor's global history and return
