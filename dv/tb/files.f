@@ -11,6 +11,7 @@ dv/assert/axi_slave_chk.sv
 dv/assert/apb_slave_chk.sv
 dv/assert/dkd_top_chk.sv
 dv/assert/dkd_dcache_chk.sv
+dv/assert/dkd_merge_wait_chk.sv
 dv/tb/dkd_retire_mon.sv
 dv/tb/dkd_retire_bind.sv
 dv/tb/tb_top.sv
