@@ -372,9 +372,10 @@ set clean or flush each valid way in way order. DINVALALL clears every valid
 and dirty bit in one cycle. FENCE waits, besides its other conditions, until
 every write-back that a CMO of its context started has its response.
 
-LR.W on a cacheable line reads through the cache like a load. A store or SC.W
-of another context that writes the cache clears the reservation when its
-granule matches. SC.W runs from WB like the D-TCM one, looks its line up, and
+LR.W on a cacheable line reads through the cache like a load, and its
+reservation is tracked from that read and takes effect at commit as for the
+D-TCM. A store or SC.W of another context that writes the cache clears the
+reservation, or the tracked one, when its granule matches. SC.W runs from WB like the D-TCM one, looks its line up, and
 on a hit writes if the reservation holds. A miss allocates and retries. A
 cacheable SC.W cannot be flushed once it has asked the cache, and it returns 1
 when its refill ends with an error.
