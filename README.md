@@ -149,12 +149,13 @@ found by a test, a proof or by reading.
   error, or a D-cache error that meets a device write error while another
   D-cache error waits, loses its `BUSERR` bit and address.
 - The reference model faults loads and stores to the cacheable region, so the
-  D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock` and their
-  backpressure runs) fail against it at their first cacheable access and are
-  listed as known.
+  D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock`,
+  `dcache_err` and the backpressure runs) fail against it at their first
+  cacheable access and are listed as known. They have run only up to that
+  access at the top level. The D-cache logic was otherwise exercised by a
+  random stimulus bench that is not part of the repository.
 - No directed test resets the complex with D-cache fills and write-backs
-  outstanding, and no directed test injects an error on a refill or a
-  write-back.
+  outstanding, and no directed test injects an error on a write-back.
 - A primary that runs from the cacheable region shares the I-cache, its fills
   and the read address channel with the secondaries and loses a fetch cycle to
   each array write of their fills, so its timing depends on them. A missing
