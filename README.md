@@ -152,8 +152,7 @@ found by a test, a proof or by reading.
   D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock`,
   `dcache_err` and the backpressure runs) fail against it at their first
   cacheable access and are listed as known. They have run only up to that
-  access at the top level. The D-cache logic was otherwise exercised by a
-  random stimulus bench that is not part of the repository.
+  access at the top level.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a write-back.
 - A primary that runs from the cacheable region shares the I-cache, its fills
