@@ -107,21 +107,24 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 86 passed, 0 failed | `make test` |
-| RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir | `make test` (`checksum`, `sort`, `fir`) |
-| Lint and elaboration | clean | clean, 39,997 cells after flattening | `make lint elab` |
+| Unit testbenches and top-level tests against the reference model | all pass | 108 passed, 0 failed, 3 known issues | `make test` |
+| RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
+| Lint and elaboration | clean | clean, 48,202 cells after flattening | `make lint elab` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
+| Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 7 to 9 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
-| Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets | `make test` (`isolation`, `isolation_2`, `isolation_3`) |
+| Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
+| The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
+| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
@@ -136,13 +139,18 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- The reference model does not execute the thread operations yet, so the
-  top-level thread tests (`thread_basic`, `thread_chain`, `thread_sched_irq`)
-  fail against it and are listed as known. Their programs check their own
-  results and pass on the RTL.
-- The corner case of an exit while a joiner sleeps and the ready queue is full,
-  and a join on a halted thread, are covered only by the scheduler's unit
-  testbench.
+- A thread that an exit starts from the ready queue in the freed context can
+  stop retiring after a few packets, so `thread_queue`, `review_r6` and
+  `review_r7` hang and are known issues.
+- The specification does not say which thread identifier a context started
+  over APB holds. The model leaves such a context out of identifier
+  allocation and accepts any value of its `tid` CSR. The directed thread tests
+  therefore start every thread with TCREATE, and only the random thread
+  programs have a context started over APB.
+- The model accepts a scheduler local interrupt entry when the condition held
+  in the last 32 cycles, and puts a context to sleep in a join one packet
+  early, so an entry that comes a few cycles too early or too late is not
+  flagged.
 - The D-cache serves one store or SC.W at a time, from its read to its write,
   so drains into the D-cache run at one per three cycles at best.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
@@ -164,13 +172,15 @@ found by a test, a proof or by reading.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
   not covered.
-- `make pnr` has not passed. No unit reached a routed and checked layout: the
-  system register block was stopped in detailed routing after 51 minutes, and
-  the AXI slave failed hold repair in clock-tree synthesis because the port
-  minimum delays are referenced to the ideal clock. Other units were not run.
+- `make pnr` has not passed. The AXI slave routes with no DRC violation and
+  1227.6 ps of setup slack, but one register path misses hold at the BC corner
+  by less than 0.1 ps. The system register block was stopped in detailed
+  routing after 51 minutes, and the other units were not run.
 - `make synth` of the full top did not finish within the session, and the
   pipeline unit's synthesis did not either. The six units that finished meet
-  2500 ps before placement.
+  2500 ps before placement. The fetch unit's figure predates the I-cache, whose
+  F1 arbitration and F2 way select lie on the fetch unit's paths, and it has
+  not been synthesized again.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
@@ -180,16 +190,17 @@ found by a test, a proof or by reading.
 - A primary that runs a one-packet loop from the I-TCM holds off DMA to that
   bank for as long as it loops. This is specified, and software parks such a
   context in WFI.
-- The latency of the scheduler local interrupt is not measured, because its
-  program (`thread_sched_irq`) is a known issue until the reference model runs
-  the thread operations. The bus-error interrupt is measured only on a
+- The latency of the scheduler local interrupt is not measured. The bus-error
+  interrupt is measured only on a
   secondary that spins in a one-packet loop, and no test has a bus error
   arrive while its context sleeps in WFI.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
-- The reference model makes a store visible to other contexts when it commits,
-  while the design does so when it drains. Tests therefore pass flags between
-  contexts through device memory.
+- A D-TCM load of one context that retires within four cycles of another
+  context's drain to the same word is accepted with the word from before or
+  after that drain, because the testbench does not see the cycle in which the
+  load read its bank. An SC.W close to such a drain is accepted either way
+  for the same reason.
 - The Murphi model bounds the operations of each source to finish within five
   minutes, models one bank, and leaves out device accesses, FENCE, faults and
   interrupt flushes.
