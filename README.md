@@ -163,6 +163,8 @@ found by a test, a proof or by reading.
   access at the top level.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a write-back.
+- An error on the write-back of a victim sets the `BUSERR` bit of context 0,
+  not that of the context whose miss evicted the line.
 - A primary that runs from the cacheable region shares the I-cache, its fills
   and the read address channel with the secondaries and loses a fetch cycle to
   each array write of their fills, so its timing depends on them. A missing
