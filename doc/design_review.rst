@@ -45,17 +45,17 @@ that none does yet.
      - A divide whose packet is flushed still writes its destination, or writes into a new thread after exit.
      - data corruption
      - A divide carries its packet identity and is cancelled when the packet does not commit or the context exits.
-     - ``div_flush``, ``div_flush_bp``, ``thread_chain``, ``unit/div``
+     - ``div_flush``, ``div_flush_bp``, ``review_r6``, ``thread_chain``, ``unit/div``
    * - R7
      - Secondaries that create and join with no free context wait forever while the primary runs.
      - hang
      - The scheduler wakes joiners of queued threads with a local interrupt when no context can free.
-     - ``thread_sched_irq``, ``unit/sched``
+     - ``review_r7``, ``thread_sched_irq``, ``unit/sched``
    * - R8
      - A joiner reads results still in the exiting thread's store buffer.
      - data corruption
      - Create and exit wait for an empty store buffer and every device write response.
-     - ``thread_chain``, ``thread_basic``
+     - ``review_r8``, ``review_r8_bp``, ``thread_chain``, ``thread_basic``
    * - R9
      - A predicted-taken packet costs a bubble because the BTB is a one-cycle RAM.
      - target missed
@@ -94,8 +94,8 @@ that none does yet.
    * - R16
      - FENCE completes while a device write has no response, so another context can read the old device value.
      - data corruption
-     - FENCE also waits for every device write response of its context.
-     - ``review_r16``, ``review_r16_bhold``
+     - FENCE also waits for every device write response of its context, and for every D-cache write-back that a CMO of its context started.
+     - ``review_r16``, ``review_r16_bhold``, ``dcache_clean_twice``
    * - R17
      - SC.W writes in EX2 and its packet is then flushed by an interrupt, leaving the lock held by nobody.
      - hang
@@ -105,5 +105,5 @@ that none does yet.
      - Join returns at once when the target sleeps in WFI, is halted or sleeps in its own join.
      - data corruption
      - Join sleeps while the target is queued or holds a context in any state, and returns at once only for an exited or unknown identifier.
-     - ``thread_chain`` (target in its own join and in WFI), ``unit/sched`` (every state, halted among them)
+     - ``review_r18``, ``thread_chain``, ``unit/sched``
 
