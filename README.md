@@ -124,7 +124,7 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC) | `make synth` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC), before the I-cache | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
