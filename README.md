@@ -23,7 +23,7 @@ set in the custom opcode space.
    |        |                                       | slot 3            |
    |        |         +-----------+   +-------------v---------------+   |
    |        |         | dkd_sched |   | dkd_lsu                     |   |
-   |        |         +-----------+   |  D-TCM 4 banks, store bufs  |   |
+   |        |         +-----------+   |  D-TCM, D-cache, store bufs |   |
    |        |                         +------+---------------+------+   |
    |        | itcm dma        dtcm dma ^     | device        | sysreg   |
    |  +-----+-------------------------+-+  +-v-------------+ +v------+  |
@@ -53,6 +53,10 @@ set in the custom opcode space.
 - 128 KB D-TCM in four banks with the primary first, per-context four-entry
   store buffers with forwarding, LR/SC, and read-modify-write that loses no
   concurrent DMA write.
+- 32 KB four-way write-back D-cache with 64-byte lines, two-cycle hit
+  load-to-use, four MSHRs so that a miss stalls only its own context, a
+  four-entry eviction buffer, cache maintenance by address and whole cache,
+  and LR/SC on cacheable lines.
 - Shared radix-4 divider that parks a secondary divide when the primary needs
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
@@ -108,16 +112,20 @@ measured it. The targets are the customer's requirements.
 | Lint and elaboration | clean | clean, 48,202 cells after flattening | `make lint elab` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
+| Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 7 to 9 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
+| The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | -2.1 ps (fetch, missed) to 1383 ps | `make synth-B` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC), before the I-cache | `make synth` |
+| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
@@ -132,17 +140,32 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- The reference model does not execute the thread operations yet, so the
-  top-level thread tests (`thread_basic`, `thread_chain`, `thread_sched_irq`)
-  fail against it and are listed as known. Their programs check their own
-  results and pass on the RTL.
-- The corner case of an exit while a joiner sleeps and the ready queue is full,
-  and a join on a halted thread, are covered only by the scheduler's unit
-  testbench.
-- The D-cache and its MSHRs are not built. Loads and stores to the cacheable
-  region fault, the D-cache maintenance operations do nothing, read IDs 0 to 3
-  and write IDs 4 to 7 are unused, and the master's write-back path is tested
-  only by its unit testbench.
+- A thread that an exit starts from the ready queue in the freed context can
+  stop retiring after a few packets, so `thread_queue`, `review_r6` and
+  `review_r7` hang and are known issues.
+- The specification does not say which thread identifier a context started
+  over APB holds. The model leaves such a context out of identifier
+  allocation and accepts any value of its `tid` CSR. The directed thread tests
+  therefore start every thread with TCREATE, and only the random thread
+  programs have a context started over APB.
+- The model accepts a scheduler local interrupt entry when the condition held
+  in the last 32 cycles, and puts a context to sleep in a join one packet
+  early, so an entry that comes a few cycles too early or too late is not
+  flagged.
+- The D-cache serves one store or SC.W at a time, from its read to its write,
+  so drains into the D-cache run at one per three cycles at best.
+- A dropped D-cache drain reported in the same cycle as a D-cache write-back
+  error, or a D-cache error that meets a device write error while another
+  D-cache error waits, loses its `BUSERR` bit and address.
+- The reference model faults loads and stores to the cacheable region, so the
+  D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock`,
+  `dcache_err` and the backpressure runs) fail against it at their first
+  cacheable access and are listed as known. They have run only up to that
+  access at the top level.
+- No directed test resets the complex with D-cache fills and write-backs
+  outstanding, and no directed test injects an error on a write-back.
+- An error on the write-back of a victim sets the `BUSERR` bit of context 0,
+  not that of the context whose miss evicted the line.
 - A primary that runs from the cacheable region shares the I-cache, its fills
   and the read address channel with the secondaries and loses a fetch cycle to
   each array write of their fills, so its timing depends on them. A missing
@@ -152,13 +175,17 @@ found by a test, a proof or by reading.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
   not covered.
-- `make pnr` has not passed. No unit reached a routed and checked layout: the
-  system register block was stopped in detailed routing after 51 minutes, and
-  the AXI slave failed hold repair in clock-tree synthesis because the port
-  minimum delays are referenced to the ideal clock. Other units were not run.
-- `make synth` of the full top did not finish within the session, and the
-  pipeline unit's synthesis did not either. The six units that finished meet
-  2500 ps before placement, except the fetch unit.
+- `make pnr` has not passed. The AXI slave routes with no DRC violation and
+  1227.6 ps of setup slack, but one register path misses hold at the BC corner
+  by less than 0.1 ps. The system register block was stopped in detailed
+  routing after 51 minutes, and the other units were not run.
+- The full top misses 2500 ps at the WC corner after synthesis by 572.4 ps
+  (`make synth`, before the I-cache was added). The worst paths run from the
+  scheduler's ready queue through the trap unit's event decision and the
+  flush into the merge arbiters, and back into the trap unit's divide
+  tracking. The scheduler inputs of the trap unit and the flush into the merge
+  are not registered yet. The pipeline unit alone and the full top with the
+  I-cache have not been synthesized.
 - The fetch unit misses 2500 ps by 2.1 ps at the slow corner after synthesis
   since the I-cache was added. The path runs from `primary_ctx` through the
   choice of port S, the lookup of its predictor half and the return-stack push
@@ -173,16 +200,17 @@ found by a test, a proof or by reading.
 - A primary that runs a one-packet loop from the I-TCM holds off DMA to that
   bank for as long as it loops. This is specified, and software parks such a
   context in WFI.
-- The latency of the scheduler local interrupt is not measured, because its
-  program (`thread_sched_irq`) is a known issue until the reference model runs
-  the thread operations. The bus-error interrupt is measured only on a
+- The latency of the scheduler local interrupt is not measured. The bus-error
+  interrupt is measured only on a
   secondary that spins in a one-packet loop, and no test has a bus error
   arrive while its context sleeps in WFI.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
-- The reference model makes a store visible to other contexts when it commits,
-  while the design does so when it drains. Tests therefore pass flags between
-  contexts through device memory.
+- A D-TCM load of one context that retires within four cycles of another
+  context's drain to the same word is accepted with the word from before or
+  after that drain, because the testbench does not see the cycle in which the
+  load read its bank. An SC.W close to such a drain is accepted either way
+  for the same reason.
 - The Murphi model bounds the operations of each source to finish within five
   minutes, models one bank, and leaves out device accesses, FENCE, faults and
   interrupt flushes.
