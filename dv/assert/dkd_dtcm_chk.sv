@@ -19,6 +19,7 @@ module dkd_dtcm_chk #(
     input logic [       CTX-1:0] wr_granted,
     input logic [       CTX-1:0] wr_done,
     input logic [       CTX-1:0] wr_held,
+    input logic [       CTX-1:0] wr_clobber,
     input logic                  dtcm_dma_req,
     input logic                  dtcm_dma_gnt,
     input logic                  dtcm_dma_we,
@@ -105,6 +106,10 @@ module dkd_dtcm_chk #(
       dtcm_dma_gnt && !dtcm_dma_we
   ));
 
+  // a read-modify-write loses its read word to another writer and reads again
+  c_rmw_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) (wr_valid & wr_held & wr_clobber & ~wr_done) != '0);
+
 endmodule
 
 bind dkd_dtcm dkd_dtcm_chk #(
@@ -128,6 +133,7 @@ bind dkd_dtcm dkd_dtcm_chk #(
     .wr_granted(wr_granted),
     .wr_done(wr_done),
     .wr_held(wr_have_reg | wr_rdpend_reg),
+    .wr_clobber(wr_clobber),
     .dtcm_dma_req(dtcm_dma_req),
     .dtcm_dma_gnt(dtcm_dma_gnt),
     .dtcm_dma_we(dtcm_dma_we),

@@ -30,7 +30,12 @@ module dkd_sched_chk #(
     input logic [  DEPTH-1:0] rq_valid,
     input logic [DEPTH*8-1:0] rq_tid,
     input logic [        7:0] next_tid_reg,
-    input logic [  DEPTH-1:0] rq_head_hot
+    input logic [  DEPTH-1:0] rq_head_hot,
+    input logic               rq_full,
+    input logic               step_create,
+    input logic               create_made,
+    input logic               step_exit,
+    input logic [   NCTX-1:0] joiner_done
 );
 
   localparam logic [2:0] StFree = 3'd0;
@@ -149,6 +154,12 @@ module dkd_sched_chk #(
         loc_sched[c] |-> ctx_state[c*3+:3] == StJoin && rq_count != 0);
   end
 
+  // cover points of the test plan
+  c_exit_joiner_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) step_exit && joiner_done != '0 && rq_full);
+  c_queue_full_create_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) step_create && !create_made && rq_full);
+
 endmodule
 
 bind dkd_sched dkd_sched_chk #(
@@ -183,5 +194,10 @@ bind dkd_sched dkd_sched_chk #(
     .rq_valid(rq_valid),
     .rq_tid(rq_tid),
     .next_tid_reg(next_tid_reg),
-    .rq_head_hot(u_rq.head_hot)
+    .rq_head_hot(u_rq.head_hot),
+    .rq_full(rq_full),
+    .step_create(step_create),
+    .create_made(create_made),
+    .step_exit(step_exit),
+    .joiner_done(joiner_done)
 );

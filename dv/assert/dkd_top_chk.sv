@@ -1,3 +1,5 @@
+`include "dkd_defs.vh"
+
 module dkd_top_chk (
     input logic         clk,
     input logic         rst_n,
@@ -79,7 +81,21 @@ module dkd_top_chk (
     input logic [  3:0] s_apb_pstrb,
     input logic         s_apb_pready,
     input logic [ 31:0] s_apb_prdata,
-    input logic         s_apb_pslverr
+    input logic         s_apb_pslverr,
+
+    // internal nets of dkd_top
+    input logic [                 `DKD_NSLOT-1:0] is_valid,
+    input logic [      `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx,
+    input logic [     `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop,
+    input logic [                `DKD_NSLOT*32-1:0] is_pc,
+    input logic [     `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq,
+    input logic [                 `DKD_NSLOT-1:0] is_first,
+    input logic [                 `DKD_NSLOT-1:0] is_last,
+    input logic [                 `DKD_CTX_W-1:0] primary_ctx,
+    input logic                                   primary_valid,
+    input logic [                  `DKD_NCTX-1:0] cm_valid,
+    input logic [       `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
+    input logic [                  `DKD_NCTX-1:0] irq_ready
 );
 
   localparam int MAX_DEVICE_READS = 4;
@@ -377,6 +393,115 @@ module dkd_top_chk (
       end
     end
   end
+
+  // cover points of the test plan
+
+  localparam int NSlot = `DKD_NSLOT;
+  localparam int NCtx = `DKD_NCTX;
+  localparam int CtxW = `DKD_CTX_W;
+  localparam int UopW = `DKD_UOP_W;
+  localparam int SeqW = `DKD_SEQ_W;
+  localparam int LsSlot = 3;
+
+  function automatic bit secondary(logic [CtxW-1:0] ctx);
+    return !primary_valid || ctx != primary_ctx;
+  endfunction
+
+  // registers written by the part of each context's packet issued so far
+  logic [31:0] packet_writes[NCtx];
+  logic split_war;
+
+  always_comb begin
+    split_war = 1'b0;
+    for (int s = 0; s < NSlot; s++) begin
+      logic [UopW-1:0] uop;
+      logic [CtxW-1:0] ctx;
+      logic [4:0] rs1;
+      logic [4:0] rs2;
+      uop = is_uop[s*UopW+:UopW];
+      ctx = is_ctx[s*CtxW+:CtxW];
+      rs1 = uop[`DKD_UOP_RS1];
+      rs2 = uop[`DKD_UOP_RS2];
+      if (is_valid[s] && !is_first[s] && secondary(ctx)) begin
+        if (uop[`DKD_UOP_RS1_RE] && rs1 != 5'd0 && packet_writes[ctx][rs1]) split_war = 1'b1;
+        if (uop[`DKD_UOP_RS2_RE] && rs2 != 5'd0 && packet_writes[ctx][rs2]) split_war = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCtx; c++) begin
+      logic [31:0] writes;
+      logic issued;
+      logic first;
+      writes = '0;
+      issued = 1'b0;
+      first  = 1'b0;
+      for (int s = 0; s < NSlot; s++) begin
+        logic [UopW-1:0] uop;
+        uop = is_uop[s*UopW+:UopW];
+        if (is_valid[s] && is_ctx[s*CtxW+:CtxW] == CtxW'(c)) begin
+          issued = 1'b1;
+          first |= is_first[s];
+          if (uop[`DKD_UOP_RD_WE]) writes[uop[`DKD_UOP_RD]] = 1'b1;
+        end
+      end
+      if (!rst_n) packet_writes[c] <= '0;
+      else if (issued) packet_writes[c] <= (first ? '0 : packet_writes[c]) | writes;
+    end
+  end
+
+  c_split_war: cover property (@(posedge clk) disable iff (!rst_n) split_war);
+
+  // a split packet whose slot-3 operation issues alone after the others.
+  // the record is kept until that packet commits, because younger packets
+  // of the context issue before the trap is taken
+  logic [NCtx-1:0] last_alone;
+  logic [31:0] last_alone_pc[NCtx];
+  logic [SeqW-1:0] last_alone_seq[NCtx];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCtx; c++) begin
+      logic others;
+      logic reissue;
+      others  = 1'b0;
+      reissue = 1'b0;
+      for (int s = 0; s < NSlot; s++) begin
+        if (is_valid[s] && is_ctx[s*CtxW+:CtxW] == CtxW'(c)) begin
+          if (s != LsSlot) others = 1'b1;
+          if (is_first[s] && is_pc[s*32+:32] == last_alone_pc[c]) reissue = 1'b1;
+        end
+      end
+      if (!rst_n) begin
+        last_alone[c] <= 1'b0;
+      end else if (is_valid[LsSlot] && is_ctx[LsSlot*CtxW+:CtxW] == CtxW'(c) && is_last[LsSlot]
+                   && !is_first[LsSlot] && !others && secondary(CtxW'(c))) begin
+        last_alone[c] <= 1'b1;
+        last_alone_pc[c] <= is_pc[LsSlot*32+:32];
+        last_alone_seq[c] <= is_seq[LsSlot*SeqW+:SeqW];
+      end else if ((cm_valid[c] && cm_seq[c*SeqW+:SeqW] == last_alone_seq[c]) || reissue) begin
+        last_alone[c] <= 1'b0;
+      end
+    end
+  end
+
+  // exceptions only, and not an illegal instruction, which any slot can raise
+  wire trap_exception = u_pipe.trap_valid && !u_pipe.trap_cause[31] && u_pipe.trap_cause != 32'd2;
+
+  c_split_last_trap: cover property (@(posedge clk) disable iff (!rst_n)
+      trap_exception && last_alone[u_pipe.trap_ctx]
+      && u_pipe.trap_epc == last_alone_pc[u_pipe.trap_ctx]);
+
+  // the new primary has part of its packet issued as a secondary
+  logic [CtxW-1:0] primary_before;
+  always_ff @(posedge clk) primary_before <= primary_ctx;
+
+  c_primary_move_split: cover property (@(posedge clk) disable iff (!rst_n)
+      primary_valid && primary_ctx != primary_before && u_merge.started_reg[primary_ctx]);
+
+  // a primary device read on AR while its context has an interrupt due
+  c_dev_read_held: cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arid == `DKD_RID_PDEV && primary_valid && irq_ready[primary_ctx]);
 
 endmodule
 

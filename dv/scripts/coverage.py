@@ -9,6 +9,7 @@ import sys
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
+KINDS = ("line", "branch", "user")
 FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 
 
@@ -17,13 +18,16 @@ def read_points(paths):
     points = {}
     for path in paths:
         with open(path, errors="replace") as data:
-            for text in data:
-                if not text.startswith("C '"):
+            for number, text in enumerate(data, 1):
+                if text.startswith("#") or not text.strip():
                     continue
                 body, _, count = text.rstrip("\n").rpartition("' ")
-                fields = dict(FIELD.findall(body[2:]))
-                if "f" not in fields or "t" not in fields:
-                    sys.exit(f"{path}: unparsed coverage line: {text[:80]!r}")
+                fields = dict(FIELD.findall(body))
+                if not body.startswith("C '") or not count.isdigit() \
+                        or "f" not in fields or "t" not in fields:
+                    sys.exit(f"{path}:{number}: unparsed coverage line: {text[:80]!r}")
+                if fields["t"] not in KINDS:
+                    sys.exit(f"{path}:{number}: unknown coverage point type {fields['t']!r}")
                 key = (fields["t"], fields["f"], int(fields.get("l", 0)),
                        int(fields.get("n", 0)), fields.get("o", ""))
                 hits, name = points.get(key, (0, ""))
@@ -75,10 +79,10 @@ def main():
 
     user_hits = collections.Counter()
     for (kind, file, line, column, comment), (hits, _) in points.items():
-        if kind == "user" or comment.startswith("c_"):
+        if kind == "user":
             user_hits[comment.split(".")[-1]] += hits
     with open(args.cover_points) as names:
-        plan = [n.split()[0] for n in names if n.strip() and not n.startswith("#")]
+        plan = [n.split()[0] for n in names if n.strip() and not n.strip().startswith("#")]
 
     if not totals["line"] or not totals["branch"]:
         sys.exit("coverage: no RTL line or branch points in the data")
@@ -95,7 +99,10 @@ def main():
     for name in plan:
         hits = user_hits.get(name, 0)
         failed |= hits == 0
-        print(f"coverage: cover point {name} {'hit ' + str(hits) + ' times' if hits else 'never hit'}")
+        if name not in user_hits:
+            print(f"coverage: cover point {name} is not in the data")
+        else:
+            print(f"coverage: cover point {name} {'hit ' + str(hits) + ' times' if hits else 'never hit'}")
     for place in sorted(set(waivers) - used):
         print(f"coverage: waiver {place[0]}:{place[1]} matches no point")
     print(f"coverage: {len(waivers)} waivers, unhit points listed in coverage_missed.txt")
