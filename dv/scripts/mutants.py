@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
 import glob
 import hashlib
 import io
@@ -181,7 +182,8 @@ def draw(args):
     head, rows = read_table()
     taken = {row["location"] for row in rows}
     number = 1 + len({row["id"].split(".")[0] for row in rows})
-    pool = [c for c in candidates() if f"{c[1]}:{c[2]}" not in taken]
+    pool = [c for c in candidates() if f"{c[1]}:{c[2]}" not in taken
+            and (not args.paths or any(fnmatch.fnmatch(c[1], pattern) for pattern in args.paths))]
     os.makedirs(WORK, exist_ok=True)
     source = os.path.join(WORK, f"random_source_{number}.bin")
     with open(source, "wb") as handle:
@@ -308,6 +310,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     drawing = commands.add_parser("draw")
     drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--paths", nargs="+", help="draw only from files matching these patterns")
     running = commands.add_parser("run")
     group = running.add_mutually_exclusive_group(required=True)
     group.add_argument("--all", action="store_true")
