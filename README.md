@@ -106,6 +106,8 @@ measured it. The targets are the customer's requirements.
 | Unit testbenches and top-level tests against the reference model | all pass | 108 passed, 0 failed, 3 known issues | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
 | Lint and elaboration | clean | clean, 48,202 cells after flattening | `make lint elab` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
+| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
 | Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 7 to 9 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
@@ -157,6 +159,18 @@ found by a test, a proof or by reading.
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
 - The MPU is not built, and its CSRs are illegal.
+- The coverage figures were measured before the I-cache and the thread tests
+  that came with it were merged, so `dkd_icache.v` is not in them.
+- `make coverage` leaves 15 line and branch points unhit after one waiver.
+  Every one of them can be reached by some input, but no test reaches it. They
+  are the size clamp of the AXI slave, because no DMA burst is wider than 64 bits,
+  the scheduler local interrupt code in `dkd_trap_ctx.v`, because no such entry
+  is taken, the thread operation wait and the completion of an operation that
+  waits past write-back in the commit hold of `dkd_trap_ctx.v`, the
+  packet-buffer fix of the PC and history in `dkd_fetch.v`, and an SC.W that
+  waits for its write with its reservation intact in `dkd_lsu_wait.v`.
+- `dkd_pipe_chk.sv` and `dkd_trap_chk.sv` are compiled by no testbench, so
+  their assertions never run.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
   not covered.
