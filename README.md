@@ -23,7 +23,7 @@ set in the custom opcode space.
    |        |                                       | slot 3            |
    |        |         +-----------+   +-------------v---------------+   |
    |        |         | dkd_sched |   | dkd_lsu                     |   |
-   |        |         +-----------+   |  D-TCM 4 banks, store bufs  |   |
+   |        |         +-----------+   |  D-TCM, D-cache, store bufs |   |
    |        |                         +------+---------------+------+   |
    |        | itcm dma        dtcm dma ^     | device        | sysreg   |
    |  +-----+-------------------------+-+  +-v-------------+ +v------+  |
@@ -53,6 +53,10 @@ set in the custom opcode space.
 - 128 KB D-TCM in four banks with the primary first, per-context four-entry
   store buffers with forwarding, LR/SC, and read-modify-write that loses no
   concurrent DMA write.
+- 32 KB four-way write-back D-cache with 64-byte lines, two-cycle hit
+  load-to-use, four MSHRs so that a miss stalls only its own context, a
+  four-entry eviction buffer, cache maintenance by address and whole cache,
+  and LR/SC on cacheable lines.
 - Shared radix-4 divider that parks a secondary divide when the primary needs
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
@@ -121,7 +125,8 @@ measured it. The targets are the customer's requirements.
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
-| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 103 ps (fetch) to 1383 ps | `make synth-B` |
+| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | -2.1 ps (fetch, missed) to 1383 ps | `make synth-B` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC), before the I-cache | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
@@ -149,10 +154,20 @@ found by a test, a proof or by reading.
   in the last 32 cycles, and puts a context to sleep in a join one packet
   early, so an entry that comes a few cycles too early or too late is not
   flagged.
-- The D-cache and its MSHRs are not built. Loads and stores to the cacheable
-  region fault, the D-cache maintenance operations do nothing, read IDs 0 to 3
-  and write IDs 4 to 7 are unused, and the master's write-back path is tested
-  only by its unit testbench.
+- The D-cache serves one store or SC.W at a time, from its read to its write,
+  so drains into the D-cache run at one per three cycles at best.
+- A dropped D-cache drain reported in the same cycle as a D-cache write-back
+  error, or a D-cache error that meets a device write error while another
+  D-cache error waits, loses its `BUSERR` bit and address.
+- The reference model faults loads and stores to the cacheable region, so the
+  D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock`,
+  `dcache_err` and the backpressure runs) fail against it at their first
+  cacheable access and are listed as known. They have run only up to that
+  access at the top level.
+- No directed test resets the complex with D-cache fills and write-backs
+  outstanding, and no directed test injects an error on a write-back.
+- An error on the write-back of a victim sets the `BUSERR` bit of context 0,
+  not that of the context whose miss evicted the line.
 - A primary that runs from the cacheable region shares the I-cache, its fills
   and the read address channel with the secondaries and loses a fetch cycle to
   each array write of their fills, so its timing depends on them. A missing
@@ -178,11 +193,18 @@ found by a test, a proof or by reading.
   1227.6 ps of setup slack, but one register path misses hold at the BC corner
   by less than 0.1 ps. The system register block was stopped in detailed
   routing after 51 minutes, and the other units were not run.
-- `make synth` of the full top did not finish within the session, and the
-  pipeline unit's synthesis did not either. The six units that finished meet
-  2500 ps before placement. The fetch unit's figure predates the I-cache, whose
-  F1 arbitration and F2 way select lie on the fetch unit's paths, and it has
-  not been synthesized again.
+- The full top misses 2500 ps at the WC corner after synthesis by 572.4 ps
+  (`make synth`, before the I-cache was added). The worst paths run from the
+  scheduler's ready queue through the trap unit's event decision and the
+  flush into the merge arbiters, and back into the trap unit's divide
+  tracking. The scheduler inputs of the trap unit and the flush into the merge
+  are not registered yet. The pipeline unit alone and the full top with the
+  I-cache have not been synthesized.
+- The fetch unit misses 2500 ps by 2.1 ps at the slow corner after synthesis
+  since the I-cache was added. The path runs from `primary_ctx` through the
+  choice of port S, the lookup of its predictor half and the return-stack push
+  into the return-stack entries, and had 103 ps before the I-cache terms joined
+  the port S choice.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
