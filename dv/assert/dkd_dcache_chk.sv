@@ -148,6 +148,15 @@ module dkd_mshr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dc_wb_resp_valid |-> eb_state_reg[dc_wb_resp_tag*2+:2] == EbResp);
 
+  // every mshr taken
+  function automatic bit all_busy(input logic [MSHRS*3-1:0] state);
+    for (int m = 0; m < MSHRS; m++) if (state[m*3+:3] == MsFree) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  c_mshr_full :
+  cover property (@(posedge clk) disable iff (!rst_n) all_busy(ms_state_reg));
+
 endmodule
 
 bind dkd_dcache dkd_dcache_chk #(
