@@ -186,6 +186,9 @@ found by a test, a proof or by reading.
   waits for its write with its reservation intact in `dkd_lsu_wait.v`.
 - `dkd_pipe_chk.sv` and `dkd_trap_chk.sv` are compiled by no testbench, so
   their assertions never run.
+- No test takes every D-cache MSHR at once. The cover point `c_mshr_full`
+  stays unhit in the load/store unit testbench and is left out of
+  `dv/cover_points.txt`.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
   not covered.
