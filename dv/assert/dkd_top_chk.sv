@@ -84,18 +84,18 @@ module dkd_top_chk (
     input logic         s_apb_pslverr,
 
     // internal nets of dkd_top
-    input logic [                 `DKD_NSLOT-1:0] is_valid,
-    input logic [      `DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx,
-    input logic [     `DKD_NSLOT*`DKD_UOP_W-1:0] is_uop,
-    input logic [                `DKD_NSLOT*32-1:0] is_pc,
-    input logic [     `DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq,
-    input logic [                 `DKD_NSLOT-1:0] is_first,
-    input logic [                 `DKD_NSLOT-1:0] is_last,
-    input logic [                 `DKD_CTX_W-1:0] primary_ctx,
-    input logic                                   primary_valid,
-    input logic [                  `DKD_NCTX-1:0] cm_valid,
-    input logic [       `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
-    input logic [                  `DKD_NCTX-1:0] irq_ready
+    input logic                [`DKD_NSLOT-1:0] is_valid,
+    input logic     [`DKD_NSLOT*`DKD_CTX_W-1:0] is_ctx,
+    input logic     [`DKD_NSLOT*`DKD_UOP_W-1:0] is_uop,
+    input logic             [`DKD_NSLOT*32-1:0] is_pc,
+    input logic     [`DKD_NSLOT*`DKD_SEQ_W-1:0] is_seq,
+    input logic                [`DKD_NSLOT-1:0] is_first,
+    input logic                [`DKD_NSLOT-1:0] is_last,
+    input logic                [`DKD_CTX_W-1:0] primary_ctx,
+    input logic                                 primary_valid,
+    input logic                 [`DKD_NCTX-1:0] cm_valid,
+    input logic      [`DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
+    input logic                 [`DKD_NCTX-1:0] irq_ready
 );
 
   localparam int MAX_DEVICE_READS = 4;
