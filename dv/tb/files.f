@@ -10,6 +10,7 @@ dv/assert/axi_master_chk.sv
 dv/assert/axi_slave_chk.sv
 dv/assert/apb_slave_chk.sv
 dv/assert/dkd_top_chk.sv
+dv/assert/dkd_sched_chk.sv
 dv/tb/dkd_retire_mon.sv
 dv/tb/dkd_retire_bind.sv
 dv/tb/tb_top.sv

@@ -128,6 +128,8 @@ found by a test, a proof or by reading.
 - The corner case of an exit while a joiner sleeps and the ready queue is full,
   and a join on a halted thread, are covered only by the scheduler's unit
   testbench.
+- A thread started in a freed context inherits that context's LR.W
+  reservation, so an SC.W without an LR.W of its own can succeed.
 - The I-cache, the D-cache and its MSHRs are not built. The cacheable region
   faults, the cache maintenance operations do nothing, and read IDs 0 to 5 are
   unused.
@@ -140,7 +142,7 @@ found by a test, a proof or by reading.
   the AXI slave failed hold repair in clock-tree synthesis because the port
   minimum delays are referenced to the ideal clock. Other units were not run.
 - `make synth` of the full top did not finish within the session, and the
-  pipeline unit's synthesis did not either. The six units that finished meet
+  pipeline unit's synthesis did not either. The seven units that finished meet
   2500 ps before placement.
 - The aging bound of 22 for the ALU pair with eight requesters is simulated
   only. Its proof did not finish in 30 minutes.
