@@ -12,6 +12,7 @@ dv/assert/apb_slave_chk.sv
 dv/assert/dkd_top_chk.sv
 dv/assert/dkd_sched_chk.sv
 dv/assert/dkd_merge_wait_chk.sv
+dv/assert/dkd_icache_chk.sv
 dv/tb/dkd_retire_mon.sv
 dv/tb/dkd_retire_bind.sv
 dv/tb/tb_top.sv
