@@ -116,6 +116,25 @@ $(BUILD)/tests/randiso_%.S: $(SCRIPTS)/randgen.py
 	@mkdir -p $(@D)
 	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device -o $@
 
+# four contexts in u mode under the mpu, and the same with a primary off the bus
+$(BUILD)/tests/randuser_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --user -o $@
+
+$(BUILD)/tests/randisouser_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device --user -o $@
+
+# four contexts with data in the cacheable region, and the same with the
+# primary's data in the d-tcm
+$(BUILD)/tests/randcache_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --cacheable -o $@
+
+$(BUILD)/tests/randisocache_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device --cacheable -o $@
+
 $(BUILD)/tests/rand%.elf: $(BUILD)/tests/rand%.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
 	$(CROSS)gcc $(ASM_FLAGS) -o $@ $<
 

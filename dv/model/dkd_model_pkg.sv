@@ -12,6 +12,7 @@ package dkd_model_pkg;
   localparam bit [31:0] SYS_SIZE = 32'h0001_0000;
   localparam bit [31:0] DEV_BASE = 32'h4000_0000;
   localparam bit [31:0] DEV_END = 32'h8000_0000;
+  localparam bit [31:0] CACHE_BASE = 32'h8000_0000;
   localparam int ITCM_WORDS = 16384;
   localparam int DTCM_WORDS = 32768;
 
@@ -20,6 +21,7 @@ package dkd_model_pkg;
     REGION_DTCM,
     REGION_SYS,
     REGION_DEV,
+    REGION_CACHE,
     REGION_NONE
   } region_e;
 
@@ -53,6 +55,28 @@ package dkd_model_pkg;
   localparam bit [11:0] CSR_PRIMARY = 12'h7C1;
   localparam bit [11:0] CSR_LEVEL = 12'h7C2;
   localparam bit [11:0] CSR_TID = 12'hFC0;
+  localparam bit [11:0] CSR_MPUADDR0 = 12'h7D0;
+  localparam bit [11:0] CSR_MPUCFG0 = 12'h7E0;
+
+  // mpu permission bits of mpucfg
+  localparam int MPU_R = 0;
+  localparam int MPU_W = 1;
+  localparam int MPU_X = 2;
+  localparam int MPU_EN = 3;
+  localparam int MPU_L = 4;
+  localparam bit [31:0] MPUCFG_MASK = 32'hFFFF_FFFF;
+  localparam int MPU_REGIONS = 16;
+
+  // debug halt causes, one bit each in DBG_CAUSE
+  localparam int HALT_REQUEST = 0;
+  localparam int HALT_BOOT = 1;
+  localparam int HALT_STEP = 2;
+  localparam int HALT_BREAK = 3;
+  localparam int HALT_WATCH = 4;
+  localparam int HALT_EBREAK = 5;
+
+  // a halt request may still see the packets already in the pipeline commit
+  localparam int HALT_DRAIN_PACKETS = 6;
 
   localparam bit [31:0] MSTATUS_MASK = 32'h0000_1888;
   localparam bit [31:0] MIE_MASK = 32'h0003_0800;
@@ -225,6 +249,7 @@ package dkd_model_pkg;
     if (a >= DTCM_BASE && a < DTCM_BASE + DTCM_SIZE) return REGION_DTCM;
     if (a >= SYS_BASE && a < SYS_BASE + SYS_SIZE) return REGION_SYS;
     if (a >= DEV_BASE && a < DEV_END) return REGION_DEV;
+    if (a >= CACHE_BASE) return REGION_CACHE;
     return REGION_NONE;
   endfunction
 
@@ -255,7 +280,9 @@ package dkd_model_pkg;
     if (w == 16'h1100 || w == 16'h1104) return 1;
     if (w >= 16'h1110 && w <= 16'h111C) return 1;
     if (w == 16'h1120 || w == 16'h1124) return 1;
-    if (w >= 16'h2000 && w < 16'h2400 && w[7:0] <= 8'h0C) return 1;
+    if (w >= 16'h2000 && w < 16'h2400 && w[7:0] <= 8'h18) return 1;
+    if (w >= 16'h2400 && w < 16'h2430) return 1;
+    if (w == 16'h2440 || w == 16'h2444) return 1;
     return 0;
   endfunction
 
@@ -265,7 +292,9 @@ package dkd_model_pkg;
     if (w >= 16'h1000 && w <= 16'h10FC) return 1;
     if (w == 16'h1100 || w == 16'h1104) return 1;
     if (w >= 16'h1110 && w <= 16'h111C) return 1;
-    if (w >= 16'h2000 && w < 16'h2400 && (w[7:0] == 8'h00 || w[7:0] == 8'h08)) return 1;
+    if (w >= 16'h2000 && w < 16'h2400 && w[7:0] <= 8'h18 && w[7:0] != 8'h04 && w[7:0] != 8'h0C) return 1;
+    if (w >= 16'h2400 && w < 16'h2430) return 1;
+    if (w == 16'h2440 || w == 16'h2444) return 1;
     return 0;
   endfunction
 
@@ -303,6 +332,33 @@ package dkd_model_pkg;
     bit resv_valid[NCTX];
     bit [31:0] resv_addr[NCTX];
     bit [1:0] primary;
+
+    // memory protection
+    bit mpu_present = 0;
+    bit [31:0] mpuaddr[NCTX][MPU_REGIONS];
+    bit [31:0] mpucfg[NCTX][MPU_REGIONS];
+    longint mpu_faults[NCTX];
+
+    // cacheable memory, zero where never written, as the bus memory model behind it
+    bit icache_present = 0;
+    bit dcache_present = 0;
+    bit [31:0] cmem[bit [29:0]];
+
+    // debug
+    bit [1:0] dbg_cfg[NCTX];
+    bit [15:0] dbg_sel[NCTX];
+    bit [31:0] bp_addr[4];
+    bit [3:0] bp_mask[4];
+    bit [31:0] wp_addr[2];
+    bit [31:0] wp_ctrl[2];
+    bit [31:0] dbg_mem_addr;
+    bit halt_request[NCTX];
+    int halt_drained[NCTX];
+    bit stepping[NCTX];
+    int step_events[NCTX];
+    int bp_skip[NCTX];
+    bit [5:0] halt_cause[NCTX];
+    longint halts[NCTX];
 
     // system register mirror
     bit [31:0] intc_cfg[64];
@@ -381,6 +437,8 @@ package dkd_model_pkg;
         irqs[c] = 0;
       end
       primary = 0;
+      mpu_reset();
+      debug_reset(boot_run);
       foreach (intc_cfg[n]) intc_cfg[n] = 0;
       buserr = 0;
       buserr_addr = 0;
@@ -475,10 +533,13 @@ package dkd_model_pkg;
       end else if (w >= 16'h1110 && w <= 16'h111C) begin
         if (strb[0]) thresh[w[3:2]] = data[3:0];
       end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h00) begin
-        if (strb[0] && data[0]) halt(int'(w[9:8]));
-        if (strb[0] && data[1]) resume(int'(w[9:8]));
+        if (strb[0] && data[0]) request_halt(int'(w[9:8]));
+        if (strb[0] && data[1]) request_resume(int'(w[9:8]));
+        if (strb[0] && data[2] && state[w[9:8]] == ST_HALT) request_step(int'(w[9:8]));
       end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h08) begin
-        set_pc(int'(w[9:8]), strobe_merge(pc[w[9:8]], data, strb));
+        if (state[w[9:8]] == ST_HALT) set_pc(int'(w[9:8]), strobe_merge(pc[w[9:8]], data, strb));
+      end else if (w >= 16'h2000) begin
+        debug_reg_write(w, data, strb);
       end
     endfunction
 
@@ -522,7 +583,7 @@ package dkd_model_pkg;
         CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH, CSR_CYCLE, CSR_INSTRET, CSR_CYCLEH,
         CSR_INSTRETH, CSR_MHARTID, CSR_PRIO, CSR_PRIMARY, CSR_LEVEL, CSR_TID:
         return 1;
-        default: return 0;
+        default: return mpu_csr(n);
       endcase
     endfunction
 
@@ -562,6 +623,7 @@ package dkd_model_pkg;
           return (c == 0) ? 32'd1 : 32'd0;
         end
         default: begin
+          if (mpu_csr(n)) return mpu_csr_read(c, n);
           // mip and the cycle counters follow the clock, not the program
           free = 1;
           return 32'h0;
@@ -586,7 +648,7 @@ package dkd_model_pkg;
           level[c] = v[7:0];
           level_known[c] = 1;
         end
-        default: ;
+        default: if (mpu_csr(n)) mpu_csr_write(c, n, v);
       endcase
     endfunction
 
@@ -693,7 +755,7 @@ package dkd_model_pkg;
           if (rd != 0 || rs2 != 0) return 0;
           case (f7)
             7'd0, 7'd1, 7'd2: return lspos;
-            7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0;
+            7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0 && priv[c] == PRIV_M;
             default: return 0;
           endcase
         end
@@ -818,10 +880,17 @@ package dkd_model_pkg;
       r.pc = p;
 
       if (state[c] == ST_FREE) err = $sformatf("context %0d retired a packet while free", c);
+      err = {err, debug_retire(c, p)};
 
       // fetch
-      if (p >= ITCM_BASE + ITCM_SIZE) return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (p >= ITCM_BASE + ITCM_SIZE && !(icache_present && region_of(p) == REGION_CACHE))
+        return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (!mpu_allows(c, p, MPU_X)) return mpu_fault(c, r, EXC_INSN_FAULT, p);
       for (int k = 0; k < 4; k++) begin
+        if (region_of(p) == REGION_CACHE) begin
+          op[k] = cache_word(p + 4 * k);
+          continue;
+        end
         op[k] = itcm[int'(p[15:2])+k];
         if (!itcm_loaded[int'(p[15:2])+k]) err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
       end
@@ -939,6 +1008,10 @@ package dkd_model_pkg;
               trap3 = 1;
               cause3 = EXC_LOAD_MISALIGN;
               tval3 = addr;
+            end else if (!mpu_allows(c, addr, MPU_R)) begin
+              trap3 = 1;
+              cause3 = EXC_LOAD_FAULT;
+              tval3 = addr;
             end else begin
               case (reg_kind)
                 REGION_DTCM: begin
@@ -955,6 +1028,14 @@ package dkd_model_pkg;
                     word = sys_read(c, addr[15:0], free);
                     value[3] = load_extend(word, addr[1:0], f3);
                     if (free) r.wfree[3] = 1;
+                  end
+                end
+                REGION_CACHE: begin
+                  if (dcache_present) value[3] = load_extend(cache_word(addr), addr[1:0], f3);
+                  else begin
+                    trap3 = 1;
+                    cause3 = EXC_LOAD_FAULT;
+                    tval3 = addr;
                   end
                 end
                 REGION_DEV: begin
@@ -988,7 +1069,11 @@ package dkd_model_pkg;
               trap3 = 1;
               cause3 = EXC_STORE_MISALIGN;
               tval3 = addr;
-            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE) begin
+            end else if (!mpu_allows(c, addr, MPU_W)) begin
+              trap3 = 1;
+              cause3 = EXC_STORE_FAULT;
+              tval3 = addr;
+            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE || (reg_kind == REGION_CACHE && !dcache_present)) begin
               trap3 = 1;
               cause3 = EXC_STORE_FAULT;
               tval3 = addr;
@@ -1008,7 +1093,7 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_STORE_MISALIGN;
                 tval3 = addr;
-              end else if (region_of(addr) != REGION_DTCM) begin
+              end else if (!mpu_allows(c, addr, MPU_W) || !reservable(addr)) begin
                 trap3 = 1;
                 cause3 = EXC_STORE_FAULT;
                 tval3 = addr;
@@ -1028,11 +1113,11 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_LOAD_MISALIGN;
                 tval3 = addr;
-              end else if (region_of(addr) != REGION_DTCM) begin
+              end else if (!mpu_allows(c, addr, MPU_R) || !reservable(addr)) begin
                 trap3 = 1;
                 cause3 = EXC_LOAD_FAULT;
                 tval3 = addr;
-              end else value[3] = dtcm[addr[16:2]];
+              end else value[3] = (region_of(addr) == REGION_CACHE) ? cache_word(addr) : dtcm[addr[16:2]];
             end
           end
 
@@ -1044,6 +1129,7 @@ package dkd_model_pkg;
               end else if (op3 == 32'h0010_0073) begin
                 trap3 = 1;
                 cause3 = EXC_BREAK;
+                if (dbg_cfg[c][0]) err = {err, " EBREAK retired with DBG_CFG.EBREAK set, the context should have halted;"};
               end else if (op3 == 32'h3020_0073) begin
                 do_mret = 1;
                 npc = mepc[c];
@@ -1073,6 +1159,14 @@ package dkd_model_pkg;
           default: ;
         endcase
       end
+
+      if (!trap3 && opc3 == 7'h7B && f3 == 3'b011 && op3[31:25] <= 7'd2 && !mpu_allows(c, a, MPU_W)) begin
+        trap3 = 1;
+        cause3 = EXC_STORE_FAULT;
+        tval3 = a;
+      end
+      if (!trap3 && (opc3 == 7'h03 || opc3 == 7'h23 || opc3 == 7'h2F) && watch_hit(c, addr, opc3 == 7'h23 || op3[27]))
+        err = {err, $sformatf(" access to %08x retired under a watchpoint, the context should have halted;", addr)};
 
       if (trap3) return trap_entry(c, r, cause3, tval3);
 
@@ -1167,6 +1261,11 @@ package dkd_model_pkg;
             if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
         end
         REGION_SYS: if (sys_offset_writable(addr[15:0])) sys_write(addr[15:0], lanes, strb);
+        REGION_CACHE: begin
+          cmem[addr[31:2]] = strobe_merge(cache_word(addr), lanes, strb);
+          for (int o = 0; o < NCTX; o++)
+            if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
+        end
         REGION_DEV: begin
           d.pc = pc_of;
           d.addr = addr;
@@ -1229,6 +1328,7 @@ package dkd_model_pkg;
         err = {err, $sformatf(" interrupt code %0d cannot be raised in this release;", code)};
       end
       if (!enabled) err = {err, " interrupts disabled in M mode;"};
+      err = {err, debug_irq(c)};
 
       vector = {mtvec[c][31:4], 4'h0};
       if (mtvec[c][1:0] == 2'b01) vector = vector + 64 * code;
@@ -1281,6 +1381,274 @@ package dkd_model_pkg;
       else if (e.acc_we && (e.acc != o.acc || e.acc_data != o.acc_data))
         s = {s, $sformatf(" acc%0d=%010x/acc%0d=%010x;", o.acc, o.acc_data, e.acc, e.acc_data)};
       return s;
+    endfunction
+
+
+    // lr and sc reach the d-tcm, and cacheable lines once the d-cache is there
+    function bit reservable(bit [31:0] addr);
+      return region_of(addr) == REGION_DTCM || (dcache_present && region_of(addr) == REGION_CACHE);
+    endfunction
+
+    function bit [31:0] cache_word(bit [31:0] addr);
+      return cmem.exists(addr[31:2]) ? cmem[addr[31:2]] : 32'h0;
+    endfunction
+
+    // memory protection
+
+    function void mpu_reset();
+      for (int c = 0; c < NCTX; c++) begin
+        foreach (mpuaddr[c][n]) begin
+          mpuaddr[c][n] = 0;
+          mpucfg[c][n] = 0;
+        end
+        mpu_faults[c] = 0;
+      end
+    endfunction
+
+    function bit mpu_csr(bit [11:0] n);
+      return mpu_present && n >= CSR_MPUADDR0 && n < CSR_MPUCFG0 + MPU_REGIONS;
+    endfunction
+
+    function bit [31:0] mpu_csr_read(int c, bit [11:0] n);
+      if (n < CSR_MPUCFG0) return mpuaddr[c][n[3:0]];
+      return mpucfg[c][n[3:0]];
+    endfunction
+
+    // a locked region ignores writes to both of its csrs until reset
+    function void mpu_csr_write(int c, bit [11:0] n, bit [31:0] v);
+      int region = int'(n[3:0]);
+      if (mpucfg[c][region][MPU_L]) return;
+      if (n < CSR_MPUCFG0) mpuaddr[c][region] = {v[31:5], 5'd0};
+      else mpucfg[c][region] = v & MPUCFG_MASK;
+    endfunction
+
+    function bit mpu_allows(int c, bit [31:0] addr, int permission);
+      if (!mpu_present) return 1;
+      for (int n = 0; n < MPU_REGIONS; n++) begin
+        if (!mpucfg[c][n][MPU_EN]) continue;
+        if (priv[c] == PRIV_M && !mpucfg[c][n][MPU_L]) continue;
+        if (addr[31:5] < mpuaddr[c][n][31:5] || addr[31:5] > mpucfg[c][n][31:5]) continue;
+        if (!mpucfg[c][n][permission]) mpu_faults[c]++;
+        return mpucfg[c][n][permission];
+      end
+      if (priv[c] == PRIV_U) mpu_faults[c]++;
+      return priv[c] == PRIV_M;
+    endfunction
+
+    function retire_t mpu_fault(int c, retire_t r, bit [31:0] cause, bit [31:0] tval);
+      return trap_entry(c, r, cause, tval);
+    endfunction
+
+    // debug
+
+    function void debug_reset(bit boot_run);
+      for (int c = 0; c < NCTX; c++) begin
+        dbg_cfg[c] = 0;
+        dbg_sel[c] = 0;
+        halt_request[c] = 0;
+        halt_drained[c] = 0;
+        stepping[c] = 0;
+        step_events[c] = 0;
+        bp_skip[c] = 0;
+        halt_cause[c] = 0;
+        halts[c] = 0;
+      end
+      if (!boot_run) halt_cause[0] = 6'(1 << HALT_BOOT);
+      foreach (bp_addr[i]) begin
+        bp_addr[i] = 0;
+        bp_mask[i] = 0;
+      end
+      foreach (wp_addr[j]) begin
+        wp_addr[j] = 0;
+        wp_ctrl[j] = 0;
+      end
+      dbg_mem_addr = 0;
+    endfunction
+
+    function bit break_hit(int c, bit [31:0] packet);
+      for (int i = 0; i < 4; i++) if (bp_mask[i][c] && bp_addr[i][31:4] == packet[31:4]) return 1;
+      return 0;
+    endfunction
+
+    function bit watch_hit(int c, bit [31:0] addr, bit is_store);
+      for (int j = 0; j < 2; j++)
+        if (wp_ctrl[j][c] && wp_addr[j][31:2] == addr[31:2] && wp_ctrl[j][is_store ? 9 : 8]) return 1;
+      return 0;
+    endfunction
+
+    // data address of the slot-3 load or store of the packet at pc, as the context would compute it now
+    function bit packet_access(int c, bit [31:0] packet, output bit [31:0] addr, output bit is_store);
+      bit [31:0] op3 = itcm[int'(packet[15:2])+3];
+      bit [31:0] base = x[c][op3[19:15]];
+      addr = 0;
+      is_store = 0;
+      if (op3[19:15] == 0) base = 0;
+      case (op3[6:0])
+        7'h03: addr = base + {{20{op3[31]}}, op3[31:20]};
+        7'h23: begin
+          addr = base + {{20{op3[31]}}, op3[31:25], op3[11:7]};
+          is_store = 1;
+        end
+        7'h2F: begin
+          addr = base;
+          is_store = op3[27];
+        end
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    // checks on every retire event of a context, ahead of its execution
+    function string debug_retire(int c, bit [31:0] packet);
+      string err = "";
+      if (state[c] == ST_HALT) err = {err, $sformatf(" context %0d retired a packet while halted;", c)};
+      if (bp_skip[c] == 0 && break_hit(c, packet))
+        err = {err, $sformatf(" packet %08x retired under a breakpoint, the context should have halted;", packet)};
+      bp_skip[c] = 0;
+      err = {err, debug_event(c)};
+      return err;
+    endfunction
+
+    function string debug_irq(int c);
+      if (bp_skip[c] == 1) bp_skip[c] = 2;
+      if (stepping[c] && !dbg_cfg[c][1]) return " interrupt taken during a step without DBG_CFG.STEPIE;";
+      return debug_event(c);
+    endfunction
+
+    function string debug_event(int c);
+      string err = "";
+      if (stepping[c] && ++step_events[c] > 1) err = {err, " a step ran more than one packet;"};
+      if (halt_request[c] && ++halt_drained[c] > HALT_DRAIN_PACKETS)
+        err = {err, $sformatf(" %0d packets retired after the halt request;", halt_drained[c])};
+      return err;
+    endfunction
+
+    function void request_halt(int c);
+      if (state[c] == ST_FREE) begin
+        state[c] = ST_HALT;
+        halt_cause[c] = 6'(1 << HALT_REQUEST);
+        return;
+      end
+      if (state[c] == ST_HALT) return;
+      halt_request[c] = 1;
+      halt_drained[c] = 0;
+    endfunction
+
+    // a resume that meets a halt the testbench never saw, as when a program
+    // halts and resumes another context through the system registers
+    function void request_resume(int c);
+      if (halt_request[c]) begin
+        halt_request[c] = 0;
+        bp_skip[c] = 2;
+        return;
+      end
+      if (state[c] != ST_HALT) return;
+      state[c] = ST_RUN;
+      bp_skip[c] = 1;
+    endfunction
+
+    function void request_step(int c);
+      state[c] = ST_RUN;
+      stepping[c] = 1;
+      step_events[c] = 0;
+      bp_skip[c] = 1;
+    endfunction
+
+    // the testbench saw the context halted with this cause and pc, at the boundary the retire events reached
+    function string halt_seen(int c, bit [31:0] cause, bit [31:0] seen_pc);
+      string err = "";
+      bit [31:0] addr;
+      bit is_store;
+      if (state[c] == ST_HALT) return (cause[5:0] == halt_cause[c]) ? "" :
+          $sformatf(" DBG_CAUSE %02x of a halted context, model %02x;", cause, halt_cause[c]);
+      if (seen_pc != pc[c]) void'(skip_empty(c, seen_pc));
+      if (seen_pc != pc[c]) err = {err, $sformatf(" DBG_PC %08x, model pc %08x;", seen_pc, pc[c])};
+      if (cause[31:6] != 0 || $countones(cause[5:0]) != 1) err = {err, $sformatf(" DBG_CAUSE %08x is not one cause;", cause)};
+      else if (cause[HALT_REQUEST] && !halt_request[c]) err = {err, " halted on request with no request pending;"};
+      else if (cause[HALT_BOOT]) err = {err, " halt cause boot after reset;"};
+      else if (cause[HALT_STEP] && !(stepping[c] && step_events[c] == 1))
+        err = {err, $sformatf(" step halt after %0d packets of a step%s;", step_events[c], stepping[c] ? "" : " that was never requested")};
+      else if (cause[HALT_BREAK] && !(break_hit(c, pc[c]) && bp_skip[c] != 1))
+        err = {err, $sformatf(" breakpoint halt at %08x, which no armed breakpoint covers;", pc[c])};
+      else if (cause[HALT_WATCH] && !(packet_access(c, pc[c], addr, is_store) && watch_hit(c, addr, is_store)))
+        err = {err, $sformatf(" watchpoint halt at %08x, whose packet makes no watched access;", pc[c])};
+      else if (cause[HALT_EBREAK] && !(dbg_cfg[c][0] && itcm[int'(pc[c][15:2])+3] == 32'h0010_0073))
+        err = {err, $sformatf(" EBREAK halt at %08x, which holds no EBREAK under DBG_CFG.EBREAK;", pc[c])};
+      if (stepping[c] && step_events[c] == 1 && !cause[HALT_STEP] && !cause[HALT_REQUEST])
+        err = {err, " a step that ran its packet halted with another cause;"};
+      state[c] = ST_HALT;
+      halt_cause[c] = cause[5:0];
+      halt_request[c] = 0;
+      stepping[c] = 0;
+      halts[c]++;
+      return err;
+    endfunction
+
+    // items of DBG_SEL: registers, accumulator halves and csrs
+    function bit dbg_item_exists(bit [15:0] sel);
+      if (sel < 16'h0028) return 1;
+      if (sel >= 16'h1000 && sel < 16'h2000) return csr_exists(sel[11:0]);
+      return 0;
+    endfunction
+
+    function bit [31:0] dbg_item_read(int c, bit [15:0] sel, output bit free);
+      free = 0;
+      if (sel < 16'h0020) return (sel == 0) ? 32'h0 : x[c][sel[4:0]];
+      if (sel < 16'h0028) return sel[0] ? {24'd0, acc[c][sel[2:1]][39:32]} : acc[c][sel[2:1]][31:0];
+      return csr_read(c, sel[11:0], free);
+    endfunction
+
+    function void dbg_item_write(int c, bit [15:0] sel, bit [31:0] value);
+      if (sel < 16'h0020) begin
+        if (sel != 0) x[c][sel[4:0]] = value;
+      end else if (sel < 16'h0028) begin
+        if (sel[0]) acc[c][sel[2:1]][39:32] = value[7:0];
+        else acc[c][sel[2:1]][31:0] = value;
+      end else if (!csr_read_only(sel[11:0])) csr_write(c, sel[11:0], value);
+    endfunction
+
+    function void debug_reg_write(bit [15:0] w, bit [31:0] data, bit [3:0] strb);
+      int c = int'(w[9:8]);
+      if (w >= 16'h2000 && w < 16'h2400) begin
+        case (w[7:0])
+          8'h10: dbg_sel[c] = 16'(strobe_merge({16'd0, dbg_sel[c]}, data, strb));
+          8'h18: dbg_cfg[c] = 2'(strobe_merge({30'd0, dbg_cfg[c]}, data, strb));
+          default: ;
+        endcase
+      end else if (w >= 16'h2400 && w < 16'h2420) begin
+        if (w[2]) bp_mask[w[4:3]] = 4'(strobe_merge({28'd0, bp_mask[w[4:3]]}, data, strb));
+        else bp_addr[w[4:3]] = strobe_merge(bp_addr[w[4:3]], data, strb) & 32'hFFFF_FFF0;
+      end else if (w >= 16'h2420 && w < 16'h2430) begin
+        if (w[2]) wp_ctrl[w[3]] = strobe_merge(wp_ctrl[w[3]], data, strb) & 32'h0000_030F;
+        else wp_addr[w[3]] = strobe_merge(wp_addr[w[3]], data, strb) & 32'hFFFF_FFFC;
+      end else if (w == 16'h2440) dbg_mem_addr = strobe_merge(dbg_mem_addr, data, strb) & 32'hFFFF_FFFC;
+    endfunction
+
+    function bit [31:0] debug_reg_value(bit [15:0] w);
+      int c = int'(w[9:8]);
+      if (w >= 16'h2000 && w < 16'h2400) begin
+        case (w[7:0])
+          8'h10: return {16'd0, dbg_sel[c]};
+          8'h18: return {30'd0, dbg_cfg[c]};
+          default: return 0;
+        endcase
+      end
+      if (w >= 16'h2400 && w < 16'h2420) return w[2] ? {28'd0, bp_mask[w[4:3]]} : bp_addr[w[4:3]];
+      if (w >= 16'h2420 && w < 16'h2430) return w[2] ? wp_ctrl[w[3]] : wp_addr[w[3]];
+      if (w == 16'h2440) return dbg_mem_addr;
+      return 0;
+    endfunction
+
+    // debug memory words: tcm words go through the dma path, the rest over axi
+    function bit debug_mem_bus(bit [31:0] addr);
+      return addr >= DEV_BASE;
+    endfunction
+
+    function bit debug_mem_error(bit [31:0] addr);
+      region_e kind = region_of(addr);
+      if (kind == REGION_ITCM || kind == REGION_DTCM) return 0;
+      if (addr >= DEV_BASE) return dev_resp(addr) != 0;
+      return 1;
     endfunction
 
   endclass

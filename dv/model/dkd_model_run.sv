@@ -49,6 +49,9 @@ module dkd_model_run;
     void'($value$plusargs("retire_log=%s", prefix));
     load_image(image);
     iss.reset(1'b1, boot);
+    if ($test$plusargs("mpu")) iss.mpu_present = 1;
+    if ($test$plusargs("icache")) iss.icache_present = 1;
+    if ($test$plusargs("dcache")) iss.dcache_present = 1;
     for (int c = 1; c < NCTX; c++)
       if ($value$plusargs($sformatf("start%0d=%%h", c), value)) begin
         iss.set_pc(c, value);

@@ -224,12 +224,129 @@ class Generator:
         return out
 
 
-def program(seed, contexts, packets, secondary_packets, device_primary):
+# user mode under a region map. The data block of each context has a read-only,
+# a write-only and a no-access slice and an unmapped tail, half of the device
+# block is mapped, and one function has no execute permission
+MPU_R, MPU_W, MPU_X, MPU_EN = 1, 2, 4, 8
+USER_REGIONS = [
+    ("s0", 0x500, 0x560, MPU_EN),
+    ("s0", 0x600, 0x660, MPU_EN | MPU_R),
+    ("s0", 0x700, 0x760, MPU_EN | MPU_W),
+    ("s0", 0x000, 0x760, MPU_EN | MPU_R | MPU_W),
+    ("s1", 0x000, 0x060, MPU_EN | MPU_R | MPU_W),
+]
+
+
+class UserGenerator(Generator):
+    def trap_op(self, used):
+        kind = self.rng.randrange(5)
+        if kind == 0:
+            return f"lr.w {self.reg(used)}, (s1)"
+        if kind == 1:
+            return f"{self.rng.choice(['dclean', 'dinval', 'dflush'])} {self.rng.choice(['s0', 's1', 'x0'])}"
+        if kind == 2:
+            return f"jal ra, {self.prefix}_noexec"
+        return super().trap_op(used)
+
+    def memory(self, used, traps):
+        if self.rng.random() < 0.05:
+            rd = self.reg(used)
+            return rd, self.rng.choice([f"lr.w {rd}, (s0)", f"sc.w {rd}, {self.src()}, (s0)"])
+        return super().memory(used, traps)
+
+    def program(self, last):
+        name = self.prefix
+        out = super().program(last)
+        start = out.index(f'  pkt "addi s1, s1, %lo(DKD_DEV_BASE + {0x1000 * (self.context + 1):#x})"') + 1
+        setup = [f'  pkt "lui t4, %hi({name}_user)"',
+                 f'  pkt "addi t4, t4, %lo({name}_user)"',
+                 '  pkt nop, nop, nop, "csrw mepc, t4"',
+                 '  pkt "lui t4, 2"',
+                 '  pkt "addi t4, t4, -0x800"',
+                 '  pkt nop, nop, nop, "csrc mstatus, t4"']
+        regions = list(USER_REGIONS)
+        regions.append((None, f"{name}_noexec", f"{name}_noexec", MPU_EN | MPU_R))
+        regions.append((None, "0", "0xFF60", MPU_EN | MPU_X))
+        if last:
+            regions.append((None, "DKD_TEST_END & ~31", "DKD_TEST_END & ~31", MPU_EN | MPU_W))
+        for index, (base, first, limit, permissions) in enumerate(regions):
+            if base:
+                setup += [f'  pkt "addi t3, {base}, {first:#x}", "addi t4, {base}, {limit:#x}"',
+                          f'  pkt "ori t4, t4, {permissions}"']
+            else:
+                setup += [f'  pkt "lui t3, %hi({first})", "lui t4, %hi({limit})"',
+                          f'  pkt "addi t3, t3, %lo({first})", "addi t4, t4, %lo({limit})"',
+                          f'  pkt "ori t4, t4, {permissions}"']
+            setup += [f'  pkt nop, nop, nop, "csrw {0x7D0 + index:#x}, t3"',
+                      f'  pkt nop, nop, nop, "csrw {0x7E0 + index:#x}, t4"']
+        setup += ['  pkt nop, nop, nop, "mret"', f"{name}_user:"]
+        out[start:start] = setup
+
+        # a fetch fault returns to the caller, every other trap to the next packet
+        handler = out.index(f"{name}_trap:") + 1
+        out[handler:handler] = ['  pkt nop, nop, nop, "csrr t3, mcause"',
+                                '  pkt "addi t4, x0, 1"',
+                                f'  pkt nop, nop, nop, "bne t3, t4, {name}_trap_next"',
+                                '  pkt nop, nop, nop, "csrw mepc, ra"',
+                                '  pkt nop, nop, nop, "mret"',
+                                f"{name}_trap_next:"]
+        out += ["  .balign 256",
+                f"{name}_noexec:",
+                '  pkt "addi t3, x0, 1"',
+                '  pkt nop, nop, nop, "jalr x0, 0(ra)"',
+                "  .balign 256"]
+        return out
+
+    def data(self):
+        return ["  .balign 256"] + super().data()
+
+
+# data in the cacheable region. s0 of context c is 0x8000_0000 + 64 KB * c, and
+# tp a second block 8 KB * (c + 1) above it, so every set of the D-cache sees
+# eight lines from the four contexts and evicts. The blocks start as zeros,
+# as the bus memory model does
+CACHE_DATA = 0x80000000
+CACHE_WAY_BYTES = 0x2000
+
+
+class CacheGenerator(Generator):
+    def reg(self, used=()):
+        choices = [r for r in POOL if r not in used and r != "tp"]
+        return self.rng.choice(choices)
+
+    def memory(self, used, traps):
+        rd, text = super().memory(used, traps)
+        if "(s0)" in text and self.rng.random() < 0.5:
+            text = text.replace("(s0)", "(tp)")
+        elif self.rng.random() < 0.03:
+            return None, f"{self.rng.choice(['dclean', 'dflush'])} {self.rng.choice(['s0', 'tp'])}"
+        return rd, text
+
+    def program(self, last):
+        name = self.prefix
+        out = super().program(last)
+        base = CACHE_DATA + 0x10000 * self.context
+        start = out.index(f'  pkt "addi t3, t3, %lo({name}_trap)", "addi s0, s0, %lo({name}_data)"')
+        out[start - 1] = f'  pkt "lui t3, %hi({name}_trap)", "lui s0, {base >> 12:#x}"'
+        out[start] = f'  pkt "addi t3, t3, %lo({name}_trap)"'
+        init = out.index("", 5)
+        out[init:init] = [f'  pkt "lui tp, {(base + CACHE_WAY_BYTES * (self.context + 1)) >> 12:#x}"']
+        return out
+
+    def finish(self):
+        return ['  pkt nop, nop, nop, "dflushall"', '  pkt nop, nop, nop, "fence"'] + super().finish()
+
+
+def program(seed, contexts, packets, secondary_packets, device_primary, user=False, cacheable=False):
     rng = random.Random(seed)
     generators = []
     for context in range(contexts):
-        generator = Generator(rng, context, packets if context == 0 else secondary_packets,
-                              device=device_primary or context != 0)
+        kind = UserGenerator if user else Generator
+        # a primary that stays off the bus keeps its data in the d-tcm
+        if cacheable and (device_primary or context != 0):
+            kind = CacheGenerator
+        generator = kind(rng, context, packets if context == 0 else secondary_packets,
+                         device=device_primary or context != 0)
         generator.spin = 3000 if context == 0 and contexts > 1 else 0
         generators.append(generator)
 
@@ -255,10 +372,12 @@ def main():
     parser.add_argument("--packets", type=int, default=600)
     parser.add_argument("--secondary-packets", type=int, default=300)
     parser.add_argument("--no-primary-device", action="store_true")
+    parser.add_argument("--user", action="store_true", help="run every context in U mode under the MPU")
+    parser.add_argument("--cacheable", action="store_true", help="data in the cacheable region, except for a primary kept off the bus")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     text = program(args.seed, args.contexts, args.packets, args.secondary_packets,
-                   not args.no_primary_device)
+                   not args.no_primary_device, args.user, args.cacheable)
     with open(args.output, "w") as handle:
         handle.write(text)
 

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/model/dkd_asm_pkg.sv
 dv/model/dkd_model_pkg.sv
 dv/bfm/dkd_bfm_pkg.sv

@@ -15,6 +15,10 @@ module tb_top;
   import dkd_asm_pkg::csrrsi;
   import dkd_asm_pkg::mret;
   import dkd_asm_pkg::rel;
+  import dkd_asm_pkg::mul;
+  import dkd_asm_pkg::beq;
+  import dkd_asm_pkg::csrrs;
+  import dkd_asm_pkg::ebreak;
 
   localparam bit [31:0] OP_NOP = 32'h0000_0013;
   localparam bit [15:0] SYS_DBG = 16'h2000;
@@ -339,6 +343,7 @@ module tb_top;
     if (iss != null) begin
       while (u_mem.read_log.size() != 0) begin
         entry = u_mem.read_log.pop_front();
+        if (entry.id < 6) continue;
         read.addr = entry.addr;
         read.size = entry.size;
         read.id = entry.id[2:0];
@@ -365,6 +370,23 @@ module tb_top;
           write_responses < iss.dev_store_count[iss.primary])
         dkd_tb_pkg::fail($sformatf("primary device read of %08x sent with %0d device writes answered of %0d committed",
                                    m_axi_araddr, write_responses, iss.dev_store_count[iss.primary]));
+    end
+  end
+
+  // read ids outstanding at once on the master port
+  int reads_open[8];
+  int read_ids_peak = 0;
+  int min_read_ids = 0;
+
+  always @(posedge clk) begin
+    int open_ids;
+    if (!rst_n) foreach (reads_open[i]) reads_open[i] = 0;
+    else begin
+      if (m_axi_arvalid && m_axi_arready) reads_open[m_axi_arid]++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_open[m_axi_rid]--;
+      open_ids = 0;
+      foreach (reads_open[i]) if (reads_open[i] > 0) open_ids++;
+      if (open_ids > read_ids_peak) read_ids_peak = open_ids;
     end
   end
 
@@ -545,9 +567,19 @@ module tb_top;
     load_words(words);
   endtask
 
+  // cacheable words go straight into the bus memory model
   task automatic load_words(bit [31:0] words[bit [31:0]]);
-    foreach (words[addr]) iss.write_word(addr, words[addr]);
-    dma_write_words(words);
+    bit [31:0] tcm_words[bit [31:0]];
+    foreach (words[addr]) begin
+      if (region_of(addr) != REGION_CACHE) begin
+        iss.write_word(addr, words[addr]);
+        tcm_words[addr] = words[addr];
+        continue;
+      end
+      iss.cmem[addr[31:2]] = words[addr];
+      for (int b = 0; b < 4; b++) u_mem.mem[{addr[31:2], 2'b00}+b] = words[addr][8*b+:8];
+    end
+    dma_write_words(tcm_words);
   endtask
 
   // reset with boot_run low, so that context 0 waits halted for the image
@@ -588,21 +620,13 @@ module tb_top;
   // one-packet loops at the end of a program keep an i-tcm bank busy, and dma
   // into that bank waits for a free cycle, so every context is halted first
   task automatic halt_all();
-    bit [31:0] status;
     bit running[NCTX];
     phase = "halting";
     for (int c = 0; c < NCTX; c++) begin
       running[c] = (iss.state[c] == ST_RUN || iss.state[c] == ST_WFI);
       if (running[c]) apb_write(SYS_DBG + 16'(256 * c), 32'h1);
     end
-    for (int c = 0; c < NCTX; c++) begin
-      if (!running[c]) continue;
-      for (int i = 0; i < 200; i++) begin
-        apb_read(SYS_DBG + 16'(256 * c) + 16'h4, status);
-        if (status[0]) break;
-      end
-      if (!status[0]) dkd_tb_pkg::fail($sformatf("context %0d did not halt, DBG_STATUS %08x", c, status));
-    end
+    for (int c = 0; c < NCTX; c++) if (running[c]) dbg_wait_halted(c, 200);
   endtask
 
   // one-word dma writes asked for by the program through the testbench registers
@@ -723,6 +747,12 @@ module tb_top;
       $display("reads of id %0d stalled %0d cycles with an edge on source %0d: %0d", u_mem.ar_stall_id,
                u_mem.ar_stall_cycles, ar_stall_source, u_mem.ar_stalls);
       if (u_mem.ar_stalls == 0) dkd_tb_pkg::fail($sformatf("no read of id %0d to stall", u_mem.ar_stall_id));
+    end
+    if (min_read_ids > 0) begin
+      $display("read ids outstanding at once: at most %0d (required %0d)", read_ids_peak, min_read_ids);
+      if (read_ids_peak < min_read_ids)
+        dkd_tb_pkg::fail($sformatf("at most %0d read ids were outstanding at once, %0d required", read_ids_peak,
+                                   min_read_ids));
     end
     if (u_dma.errors + u_apb.errors + u_irq.errors != 0)
       dkd_tb_pkg::fail($sformatf("bus models reported %0d errors", u_dma.errors + u_apb.errors + u_irq.errors));
@@ -886,6 +916,7 @@ module tb_top;
     dkd_tb_pkg::checking = 0;
     u_mem.clear_memory();
     iss.forget_dtcm();
+    iss.cmem.delete();
     reset_halted(8);
     u_mem.configure(dkd_tb_pkg::seed + 17, 50, 60, 1, 32, 12);
     load_image(image_path);
@@ -896,7 +927,14 @@ module tb_top;
     dkd_tb_pkg::record_base = dkd_tb_pkg::cycle;
     dkd_tb_pkg::record_on = 1;
     start_secondaries();
+    if ($test$plusargs("debug_traffic")) begin
+      debug_traffic_on = 1;
+      fork
+        debug_traffic();
+      join_none
+    end
     wait_end();
+    stop_debug_traffic();
     halt_all();
     stop_traffic();
     final_checks();
@@ -914,6 +952,13 @@ module tb_top;
     if (alone_cycles.size() != dkd_tb_pkg::record_cycles.size()) differ++;
     $display("timing isolation: %0d primary packets compared between a run alone and a run with %0d secondaries, %0d retire cycles differ, %0d dma bursts, %0d device reads, %0d device writes (requirement: 0 differ)",
              compared, start_ctx.sum() with (int'(item)), differ, traffic_bursts, u_mem.reads_accepted, u_mem.writes_done);
+    if ($test$plusargs("debug_traffic") || iss.mpu_present) begin
+      $display("timing isolation: secondaries halted %0d times and stepped %0d times over %0d debug accesses, %0d mpu faults on the secondaries",
+               debug_halts, debug_steps, debug_accesses, iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3]);
+      if ($test$plusargs("debug_traffic") && debug_steps == 0) dkd_tb_pkg::fail("timing isolation: no debug step");
+      if (iss.mpu_present && iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3] == 0)
+        dkd_tb_pkg::fail("timing isolation: no mpu fault on a secondary");
+    end
     if (start_ctx.sum() with (int'(item)) == 0) dkd_tb_pkg::fail("timing isolation: no secondary started");
     if (compared == 0) dkd_tb_pkg::fail("timing isolation: no primary packet retired");
     if (differ != 0) dkd_tb_pkg::fail({"timing isolation: ", first});
@@ -1077,6 +1122,7 @@ module tb_top;
     // first cycle after reset on the dma and apb ports
     u_mem.clear_memory();
     iss.forget_dtcm();
+    iss.cmem.delete();
     iss.reset(1'b0, boot_addr);
     rst_n <= 1'b1;
     release_cycle = dkd_tb_pkg::cycle;
@@ -1398,6 +1444,7 @@ module tb_top;
 
     u_mem.clear_memory();
     iss.forget_dtcm();
+    iss.cmem.delete();
     reset_halted(8);
     load_image(image_path);
     dkd_tb_pkg::checking = 1;
@@ -1487,6 +1534,8 @@ module tb_top;
     end
   endtask
 
+  `include "tb_debug.svh"
+
   initial begin
     string text;
     int value;
@@ -1542,7 +1591,18 @@ module tb_top;
     if (irq_path != "") u_irq.load(irq_path);
     if (retire_prefix != "") dkd_tb_pkg::open_logs(retire_prefix);
 
+    if ($test$plusargs("mpu")) iss.mpu_present = 1;
+    if ($test$plusargs("icache")) iss.icache_present = 1;
+    if ($test$plusargs("dcache")) iss.dcache_present = 1;
+    if ($value$plusargs("min_read_ids=%d", value)) min_read_ids = value;
+
     if (dkd_tb_pkg::test_name == "irq_latency") test_irq_latency();
+    else if (dkd_tb_pkg::test_name == "debug_halt") test_debug_halt();
+    else if (dkd_tb_pkg::test_name == "debug_break") test_debug_break();
+    else if (dkd_tb_pkg::test_name == "debug_watch") test_debug_watch();
+    else if (dkd_tb_pkg::test_name == "debug_mem") test_debug_mem();
+    else if (dkd_tb_pkg::test_name == "debug_step_irq") test_debug_step_irq();
+    else if (dkd_tb_pkg::test_name == "debug_reset") test_debug_reset();
     else if (dkd_tb_pkg::test_name.substr(0, 8) == "isolation") test_isolation();
     else if (dkd_tb_pkg::test_name == "reset_traffic") test_reset_traffic();
     else if (dkd_tb_pkg::test_name == "dma") test_dma();
