@@ -70,7 +70,7 @@ that none does yet.
      - The first handler packet needs slot 3 for a jump, and the primary's device read queues behind secondaries.
      - target missed
      - Vectors are four packets apart. The primary's device reads have their own read ID and the first claim on AR.
-     - ``target_irq_pri``, ``target_irq_pri_bp``, ``target_irq_sec``, ``target_irq_sec_bp``, ``review_r15_arstall``
+     - ``target_irq_pri``, ``target_irq_pri_bp``, ``target_irq_sec``, ``target_irq_sec_bp``, ``review_r15_arstall``, and under D-cache misses on every refill ID ``target_irq_pri_miss``, ``target_irq_sec_miss``
    * - R12
      - A displaced secondary divide restarts from scratch and never finishes under a periodic primary divide.
      - hang
@@ -94,8 +94,8 @@ that none does yet.
    * - R16
      - FENCE completes while a device write has no response, so another context can read the old device value.
      - data corruption
-     - FENCE also waits for every device write response of its context.
-     - ``review_r16``, ``review_r16_bhold``
+     - FENCE also waits for every device write response of its context, and for every write-back that its cache cleans started.
+     - ``review_r16``, ``review_r16_bhold``, ``review_r16_wb``
    * - R17
      - SC.W writes in EX2 and its packet is then flushed by an interrupt, leaving the lock held by nobody.
      - hang

@@ -358,6 +358,7 @@ package dkd_model_pkg;
     int step_events[NCTX];
     int bp_skip[NCTX];
     bit [5:0] halt_cause[NCTX];
+    bit halt_unseen[NCTX];
     longint halts[NCTX];
 
     // system register mirror
@@ -535,9 +536,9 @@ package dkd_model_pkg;
       end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h00) begin
         if (strb[0] && data[0]) request_halt(int'(w[9:8]));
         if (strb[0] && data[1]) request_resume(int'(w[9:8]));
-        if (strb[0] && data[2] && state[w[9:8]] == ST_HALT) request_step(int'(w[9:8]));
+        if (strb[0] && data[2]) request_step(int'(w[9:8]));
       end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h08) begin
-        if (state[w[9:8]] == ST_HALT) set_pc(int'(w[9:8]), strobe_merge(pc[w[9:8]], data, strb));
+        if (is_halted(int'(w[9:8]))) set_pc(int'(w[9:8]), strobe_merge(pc[w[9:8]], data, strb));
       end else if (w >= 16'h2000) begin
         debug_reg_write(w, data, strb);
       end
@@ -1020,7 +1021,7 @@ package dkd_model_pkg;
                     err = $sformatf("load of D-TCM bytes at %08x that were never written", addr);
                 end
                 REGION_SYS: begin
-                  if (!sys_offset_mapped(addr[15:0])) begin
+                  if (!sys_offset_mapped(addr[15:0]) || apb_only(addr[15:0])) begin
                     trap3 = 1;
                     cause3 = EXC_LOAD_FAULT;
                     tval3 = addr;
@@ -1129,7 +1130,7 @@ package dkd_model_pkg;
               end else if (op3 == 32'h0010_0073) begin
                 trap3 = 1;
                 cause3 = EXC_BREAK;
-                if (dbg_cfg[c][0]) err = {err, " EBREAK retired with DBG_CFG.EBREAK set, the context should have halted;"};
+
               end else if (op3 == 32'h3020_0073) begin
                 do_mret = 1;
                 npc = mepc[c];
@@ -1165,8 +1166,6 @@ package dkd_model_pkg;
         cause3 = EXC_STORE_FAULT;
         tval3 = a;
       end
-      if (!trap3 && (opc3 == 7'h03 || opc3 == 7'h23 || opc3 == 7'h2F) && watch_hit(c, addr, opc3 == 7'h23 || op3[27]))
-        err = {err, $sformatf(" access to %08x retired under a watchpoint, the context should have halted;", addr)};
 
       if (trap3) return trap_entry(c, r, cause3, tval3);
 
@@ -1451,6 +1450,7 @@ package dkd_model_pkg;
         step_events[c] = 0;
         bp_skip[c] = 0;
         halt_cause[c] = 0;
+        halt_unseen[c] = 0;
         halts[c] = 0;
       end
       if (!boot_run) halt_cause[0] = 6'(1 << HALT_BOOT);
@@ -1498,32 +1498,75 @@ package dkd_model_pkg;
       return 1;
     endfunction
 
+    // the halt that the program makes due at the context's next boundary, or -1.
+    // breakpoints and watchpoints skip the first packet after a resume or a step
+    function int halt_due(int c);
+      bit [31:0] addr;
+      bit is_store;
+      bit [31:0] p = pc[c];
+      if (state[c] != ST_RUN) return -1;
+      if (stepping[c] && step_events[c] != 0) return HALT_STEP;
+      if (p >= ITCM_BASE + ITCM_SIZE) return -1;
+      if (dbg_cfg[c][0] && itcm[int'(p[15:2])+3] == 32'h0010_0073) return HALT_EBREAK;
+      if (bp_skip[c] != 0) return -1;
+      if (break_hit(c, p)) return HALT_BREAK;
+      if (packet_access(c, p, addr, is_store) && watch_hit(c, addr, is_store)) return HALT_WATCH;
+      return -1;
+    endfunction
+
+    // a halt that is due is taken before anything else the context does
+    function void settle(int c);
+      int cause = halt_due(c);
+      if (cause < 0) return;
+      state[c] = ST_HALT;
+      halt_cause[c] = 6'(1 << cause);
+      halt_unseen[c] = 1;
+      stepping[c] = 0;
+    endfunction
+
+    // DBG_DATA and DBG_MEM_DATA answer APB only, a core load of them faults
+    function bit apb_only(bit [15:0] offset);
+      bit [15:0] w = {offset[15:2], 2'b00};
+      return (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h14) || w == 16'h2444;
+    endfunction
+
+    function bit is_halted(int c);
+      settle(c);
+      return state[c] == ST_HALT;
+    endfunction
+
     // checks on every retire event of a context, ahead of its execution
     function string debug_retire(int c, bit [31:0] packet);
       string err = "";
-      if (state[c] == ST_HALT) err = {err, $sformatf(" context %0d retired a packet while halted;", c)};
-      if (bp_skip[c] == 0 && break_hit(c, packet))
-        err = {err, $sformatf(" packet %08x retired under a breakpoint, the context should have halted;", packet)};
+      settle(c);
+      if (state[c] == ST_HALT)
+        err = {err, $sformatf(" context %0d retired a packet while halted (cause %02x%s);", c, halt_cause[c],
+                              halt_unseen[c] ? ", a halt the program made due" : "")};
       bp_skip[c] = 0;
       err = {err, debug_event(c)};
       return err;
     endfunction
 
+    // an interrupt due at the same boundary as a breakpoint, watchpoint or ebreak halt is taken first
     function string debug_irq(int c);
+      string err = "";
+      if (state[c] == ST_HALT && halt_unseen[c] && halt_cause[c] != 6'(1 << HALT_STEP)) state[c] = ST_RUN;
+      if (stepping[c] && step_events[c] != 0) err = {err, " interrupt entry after the stepped packet;"};
+      if (stepping[c] && !dbg_cfg[c][1]) err = {err, " interrupt taken during a step without DBG_CFG.STEPIE;"};
       if (bp_skip[c] == 1) bp_skip[c] = 2;
-      if (stepping[c] && !dbg_cfg[c][1]) return " interrupt taken during a step without DBG_CFG.STEPIE;";
-      return debug_event(c);
+      return {err, debug_event(c)};
     endfunction
 
     function string debug_event(int c);
       string err = "";
-      if (stepping[c] && ++step_events[c] > 1) err = {err, " a step ran more than one packet;"};
+      if (stepping[c]) step_events[c]++;
       if (halt_request[c] && ++halt_drained[c] > HALT_DRAIN_PACKETS)
         err = {err, $sformatf(" %0d packets retired after the halt request;", halt_drained[c])};
       return err;
     endfunction
 
     function void request_halt(int c);
+      settle(c);
       if (state[c] == ST_FREE) begin
         state[c] = ST_HALT;
         halt_cause[c] = 6'(1 << HALT_REQUEST);
@@ -1534,50 +1577,56 @@ package dkd_model_pkg;
       halt_drained[c] = 0;
     endfunction
 
-    // a resume that meets a halt the testbench never saw, as when a program
-    // halts and resumes another context through the system registers
+    // a resume of a context that the model still sees running ends a halt that
+    // nobody observed, as when a program halts and resumes another context
     function void request_resume(int c);
-      if (halt_request[c]) begin
+      settle(c);
+      if (state[c] == ST_HALT) begin
+        state[c] = ST_RUN;
+        bp_skip[c] = 1;
+        halt_unseen[c] = 0;
+        settle(c);
+      end else if (state[c] == ST_RUN && halt_request[c]) begin
         halt_request[c] = 0;
         bp_skip[c] = 2;
-        return;
       end
-      if (state[c] != ST_HALT) return;
-      state[c] = ST_RUN;
-      bp_skip[c] = 1;
     endfunction
 
     function void request_step(int c);
+      settle(c);
+      if (state[c] != ST_HALT) return;
       state[c] = ST_RUN;
       stepping[c] = 1;
       step_events[c] = 0;
       bp_skip[c] = 1;
+      halt_unseen[c] = 0;
+      settle(c);
     endfunction
 
-    // the testbench saw the context halted with this cause and pc, at the boundary the retire events reached
+    // the testbench saw the context halted with this cause and pc
     function string halt_seen(int c, bit [31:0] cause, bit [31:0] seen_pc);
       string err = "";
       bit [31:0] addr;
       bit is_store;
-      if (state[c] == ST_HALT) return (cause[5:0] == halt_cause[c]) ? "" :
-          $sformatf(" DBG_CAUSE %02x of a halted context, model %02x;", cause, halt_cause[c]);
-      if (seen_pc != pc[c]) void'(skip_empty(c, seen_pc));
+      settle(c);
+      if (seen_pc != pc[c] && state[c] != ST_HALT) void'(skip_empty(c, seen_pc));
       if (seen_pc != pc[c]) err = {err, $sformatf(" DBG_PC %08x, model pc %08x;", seen_pc, pc[c])};
-      if (cause[31:6] != 0 || $countones(cause[5:0]) != 1) err = {err, $sformatf(" DBG_CAUSE %08x is not one cause;", cause)};
-      else if (cause[HALT_REQUEST] && !halt_request[c]) err = {err, " halted on request with no request pending;"};
-      else if (cause[HALT_BOOT]) err = {err, " halt cause boot after reset;"};
-      else if (cause[HALT_STEP] && !(stepping[c] && step_events[c] == 1))
-        err = {err, $sformatf(" step halt after %0d packets of a step%s;", step_events[c], stepping[c] ? "" : " that was never requested")};
-      else if (cause[HALT_BREAK] && !(break_hit(c, pc[c]) && bp_skip[c] != 1))
-        err = {err, $sformatf(" breakpoint halt at %08x, which no armed breakpoint covers;", pc[c])};
-      else if (cause[HALT_WATCH] && !(packet_access(c, pc[c], addr, is_store) && watch_hit(c, addr, is_store)))
-        err = {err, $sformatf(" watchpoint halt at %08x, whose packet makes no watched access;", pc[c])};
-      else if (cause[HALT_EBREAK] && !(dbg_cfg[c][0] && itcm[int'(pc[c][15:2])+3] == 32'h0010_0073))
-        err = {err, $sformatf(" EBREAK halt at %08x, which holds no EBREAK under DBG_CFG.EBREAK;", pc[c])};
-      if (stepping[c] && step_events[c] == 1 && !cause[HALT_STEP] && !cause[HALT_REQUEST])
-        err = {err, " a step that ran its packet halted with another cause;"};
+      if (cause[31:6] != 0 || $countones(cause[5:0]) != 1) begin
+        err = {err, $sformatf(" DBG_CAUSE %08x is not one cause;", cause)};
+      end else if (state[c] == ST_HALT) begin
+        if (cause[5:0] != halt_cause[c] && !(cause[HALT_REQUEST] && halt_request[c]))
+          err = {err, $sformatf(" DBG_CAUSE %02x, model %02x;", cause[5:0], halt_cause[c])};
+      end else if (cause[HALT_REQUEST]) begin
+        if (!halt_request[c]) err = {err, " halted on request with no request pending;"};
+      end else if (bp_skip[c] == 2 && cause[HALT_BREAK] && break_hit(c, pc[c])) begin
+      end else if (bp_skip[c] == 2 && cause[HALT_WATCH] && packet_access(c, pc[c], addr, is_store) &&
+                   watch_hit(c, addr, is_store)) begin
+      end else begin
+        err = {err, $sformatf(" halt with cause %02x at %08x, which the model does not find due;", cause[5:0], pc[c])};
+      end
       state[c] = ST_HALT;
       halt_cause[c] = cause[5:0];
+      halt_unseen[c] = 0;
       halt_request[c] = 0;
       stepping[c] = 0;
       halts[c]++;

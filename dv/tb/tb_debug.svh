@@ -27,7 +27,7 @@
   task automatic apb_access(bit write, bit [15:0] offset, bit [31:0] wdata, bit [3:0] strb, bit expect_error,
                             output bit [31:0] rdata, output bit slverr);
     bit ok;
-    u_apb.transfer(write, offset, wdata, strb, rdata, slverr, ok);
+    apb_call(write, offset, wdata, strb, rdata, slverr, ok);
     if (!ok) dkd_tb_pkg::fail($sformatf("apb %s of %04x cut short", write ? "write" : "read", offset));
     else if (slverr != expect_error)
       dkd_tb_pkg::fail($sformatf("apb %s of %04x: pslverr %0d, expected %0d", write ? "write" : "read", offset, slverr,
@@ -36,7 +36,7 @@
   endtask
 
   // the model learns of a halt only when the status shows it, and then checks the boundary
-  task automatic dbg_wait_halted(int c, int polls = DBG_HALT_POLLS);
+  task automatic do_wait_halted(int c, int polls = DBG_HALT_POLLS);
     bit [31:0] status;
     bit [31:0] cause;
     bit [31:0] pc;
@@ -57,12 +57,18 @@
     debug_halts++;
   endtask
 
-  task automatic dbg_halt(int c);
+  task automatic do_halt(int c);
     apb_write(dbg_reg(c, DBG_CTRL), 32'h1);
-    dbg_wait_halted(c);
+    do_wait_halted(c);
   endtask
 
-  task automatic dbg_resume(int c);
+  // a context that the model finds halted is confirmed from DBG_STATUS, any other is halted
+  task automatic do_stop(int c);
+    if (!iss.is_halted(c)) do_halt(c);
+    else if (iss.halt_unseen[c]) do_wait_halted(c);
+  endtask
+
+  task automatic do_resume(int c);
     apb_write(dbg_reg(c, DBG_CTRL), 32'h2);
   endtask
 
@@ -73,29 +79,29 @@
   endtask
 
   // a step of a running context is refused
-  task automatic dbg_step(int c);
+  task automatic do_step(int c);
     bit [31:0] rdata;
     bit slverr;
-    bit halted = (iss.state[c] == ST_HALT);
+    bit halted = iss.is_halted(c);
     apb_access(1'b1, dbg_reg(c, DBG_CTRL), 32'h4, 4'hF, !halted, rdata, slverr);
     if (!halted) return;
     iss.sys_write(dbg_reg(c, DBG_CTRL), 32'h4, 4'hF);
-    dbg_wait_halted(c);
+    do_wait_halted(c);
     debug_steps++;
   endtask
 
-  task automatic dbg_set_pc(int c, bit [31:0] pc);
+  task automatic do_set_pc(int c, bit [31:0] pc);
     apb_write(dbg_reg(c, DBG_PC), pc);
     apb_expect(dbg_reg(c, DBG_PC), 32'hFFFF_FFFF, iss.pc[c]);
   endtask
 
   // one item of a context through DBG_SEL and DBG_DATA, checked against the model
-  task automatic dbg_item_read(int c, bit [15:0] sel, output bit [31:0] data);
+  task automatic do_item_read(int c, bit [15:0] sel, output bit [31:0] data);
     bit [31:0] expected;
     bit [31:0] rdata;
     bit slverr;
     bit free;
-    bit halted = (iss.state[c] == ST_HALT);
+    bit halted = iss.is_halted(c);
     apb_access(1'b1, dbg_reg(c, DBG_SEL), {16'd0, sel}, 4'hF, !halted, rdata, slverr);
     if (halted) iss.sys_write(dbg_reg(c, DBG_SEL), {16'd0, sel}, 4'hF);
     apb_access(1'b0, dbg_reg(c, DBG_DATA), 32'h0, 4'h0, !(halted && iss.dbg_item_exists(sel)), data, slverr);
@@ -105,10 +111,10 @@
       dkd_tb_pkg::fail($sformatf("ctx %0d debug read of item %04x: %08x, model %08x", c, sel, data, expected));
   endtask
 
-  task automatic dbg_item_write(int c, bit [15:0] sel, bit [31:0] data);
+  task automatic do_item_write(int c, bit [15:0] sel, bit [31:0] data);
     bit [31:0] rdata;
     bit slverr;
-    bit halted = (iss.state[c] == ST_HALT);
+    bit halted = iss.is_halted(c);
     apb_access(1'b1, dbg_reg(c, DBG_SEL), {16'd0, sel}, 4'hF, !halted, rdata, slverr);
     if (halted) iss.sys_write(dbg_reg(c, DBG_SEL), {16'd0, sel}, 4'hF);
     apb_access(1'b1, dbg_reg(c, DBG_DATA), data, 4'hF, !(halted && iss.dbg_item_exists(sel)), rdata, slverr);
@@ -156,7 +162,7 @@
     return byte_mask(valid);
   endfunction
 
-  task automatic dbg_mem_read(bit [31:0] addr, output bit [31:0] data);
+  task automatic do_mem_read(bit [31:0] addr, output bit [31:0] data);
     bit [31:0] rdata;
     bit [31:0] bus_word;
     bit slverr;
@@ -177,7 +183,7 @@
     end
   endtask
 
-  task automatic dbg_mem_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+  task automatic do_mem_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit [31:0] rdata;
     bit slverr;
     bit error = iss.debug_mem_error(addr);
@@ -198,14 +204,156 @@
     return word;
   endfunction
 
-  task automatic dbg_set_break(int i, bit [31:0] addr, bit [3:0] contexts);
+  task automatic do_set_break(int i, bit [31:0] addr, bit [3:0] contexts);
     apb_write(BP_BASE + 16'(8 * i), addr);
     apb_write(BP_BASE + 16'(8 * i) + 16'h4, {28'd0, contexts});
   endtask
 
-  task automatic dbg_set_watch(int j, bit [31:0] addr, bit [3:0] contexts, bit loads, bit stores);
+  task automatic do_set_watch(int j, bit [31:0] addr, bit [3:0] contexts, bit loads, bit stores);
     apb_write(WP_BASE + 16'(8 * j), addr);
     apb_write(WP_BASE + 16'(8 * j) + 16'h4, {22'd0, stores, loads, 4'd0, contexts});
+  endtask
+
+
+  // The debug tests reach the primitives above only through this one process,
+  // because the simulator expands a task at each of its call sites and the
+  // tests make hundreds of calls.
+  typedef enum int {
+    CMD_WAIT_HALTED,
+    CMD_HALT,
+    CMD_STOP,
+    CMD_RESUME,
+    CMD_STEP,
+    CMD_SET_PC,
+    CMD_ITEM_READ,
+    CMD_ITEM_WRITE,
+    CMD_MEM_READ,
+    CMD_MEM_WRITE,
+    CMD_SET_BREAK,
+    CMD_SET_WATCH,
+    CMD_WRITE,
+    CMD_EXPECT
+  } debug_command_e;
+
+  typedef struct packed {
+    debug_command_e command;
+    int ctx;
+    bit [31:0] a;
+    bit [31:0] b;
+    bit [31:0] d;
+  } debug_request_t;
+
+  mailbox #(debug_request_t) debug_requests = new();
+  mailbox #(bit [31:0]) debug_results = new();
+  semaphore debug_turn = new(1);
+
+  initial begin
+    debug_request_t request;
+    bit [31:0] result;
+    forever begin
+      debug_requests.get(request);
+      result = 0;
+      case (request.command)
+        CMD_WAIT_HALTED: do_wait_halted(request.ctx, int'(request.a));
+        CMD_HALT: do_halt(request.ctx);
+        CMD_STOP: do_stop(request.ctx);
+        CMD_RESUME: do_resume(request.ctx);
+        CMD_STEP: do_step(request.ctx);
+        CMD_SET_PC: do_set_pc(request.ctx, request.a);
+        CMD_ITEM_READ: do_item_read(request.ctx, request.a[15:0], result);
+        CMD_ITEM_WRITE: do_item_write(request.ctx, request.a[15:0], request.b);
+        CMD_MEM_READ: do_mem_read(request.a, result);
+        CMD_MEM_WRITE: do_mem_write(request.a, request.b, request.d[3:0]);
+        CMD_SET_BREAK: do_set_break(request.ctx, request.a, request.b[3:0]);
+        CMD_SET_WATCH: do_set_watch(request.ctx, request.a, request.b[3:0], request.d[0], request.d[1]);
+        CMD_WRITE: apb_write(request.a[15:0], request.b, request.d[3:0]);
+        CMD_EXPECT: apb_expect(request.a[15:0], request.d, request.b);
+        default: ;
+      endcase
+      debug_results.put(result);
+    end
+  end
+
+  task automatic debug_command(debug_command_e command, int c, bit [31:0] a, bit [31:0] b, bit [31:0] d,
+                               output bit [31:0] result);
+    debug_request_t request;
+    request.command = command;
+    request.ctx = c;
+    request.a = a;
+    request.b = b;
+    request.d = d;
+    debug_turn.get(1);
+    debug_requests.put(request);
+    debug_results.get(result);
+    debug_turn.put(1);
+  endtask
+
+  task automatic dbg_wait_halted(int c, int polls = DBG_HALT_POLLS);
+    bit [31:0] unused;
+    debug_command(CMD_WAIT_HALTED, c, polls, 0, 0, unused);
+  endtask
+
+  task automatic dbg_halt(int c);
+    bit [31:0] unused;
+    debug_command(CMD_HALT, c, 0, 0, 0, unused);
+  endtask
+
+  task automatic dbg_stop(int c);
+    bit [31:0] unused;
+    debug_command(CMD_STOP, c, 0, 0, 0, unused);
+  endtask
+
+  task automatic dbg_resume(int c);
+    bit [31:0] unused;
+    debug_command(CMD_RESUME, c, 0, 0, 0, unused);
+  endtask
+
+  task automatic dbg_step(int c);
+    bit [31:0] unused;
+    debug_command(CMD_STEP, c, 0, 0, 0, unused);
+  endtask
+
+  task automatic dbg_set_pc(int c, bit [31:0] pc);
+    bit [31:0] unused;
+    debug_command(CMD_SET_PC, c, pc, 0, 0, unused);
+  endtask
+
+  task automatic dbg_item_read(int c, bit [15:0] sel, output bit [31:0] data);
+    debug_command(CMD_ITEM_READ, c, {16'd0, sel}, 0, 0, data);
+  endtask
+
+  task automatic dbg_item_write(int c, bit [15:0] sel, bit [31:0] data);
+    bit [31:0] unused;
+    debug_command(CMD_ITEM_WRITE, c, {16'd0, sel}, data, 0, unused);
+  endtask
+
+  task automatic dbg_mem_read(bit [31:0] addr, output bit [31:0] data);
+    debug_command(CMD_MEM_READ, 0, addr, 0, 0, data);
+  endtask
+
+  task automatic dbg_mem_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    bit [31:0] unused;
+    debug_command(CMD_MEM_WRITE, 0, addr, data, {28'd0, strb}, unused);
+  endtask
+
+  task automatic dbg_set_break(int i, bit [31:0] addr, bit [3:0] contexts);
+    bit [31:0] unused;
+    debug_command(CMD_SET_BREAK, i, addr, {28'd0, contexts}, 0, unused);
+  endtask
+
+  task automatic dbg_set_watch(int j, bit [31:0] addr, bit [3:0] contexts, bit loads, bit stores);
+    bit [31:0] unused;
+    debug_command(CMD_SET_WATCH, j, addr, {28'd0, contexts}, {30'd0, stores, loads}, unused);
+  endtask
+
+  task automatic host_write(bit [15:0] offset, bit [31:0] data, bit [3:0] strb = 4'hF);
+    bit [31:0] unused;
+    debug_command(CMD_WRITE, 0, {16'd0, offset}, data, {28'd0, strb}, unused);
+  endtask
+
+  task automatic host_expect(bit [15:0] offset, bit [31:0] mask, bit [31:0] expected);
+    bit [31:0] unused;
+    debug_command(CMD_EXPECT, 0, {16'd0, offset}, expected, mask, unused);
   endtask
 
   // programs of the debug tests
@@ -277,10 +425,7 @@
 
   // registers and accumulators are written over debug before a context starts, so the model knows them all
   task automatic debug_start_context(int c, bit [31:0] pc);
-    if (iss.state[c] != ST_HALT) begin
-      apb_write(dbg_reg(c, DBG_CTRL), 32'h1);
-      dbg_wait_halted(c);
-    end
+    dbg_stop(c);
     for (int r = 1; r < 32; r++) dbg_item_write(c, 16'(r), next_random(rng));
     for (int a = 0; a < 8; a++) dbg_item_write(c, SEL_ACC + 16'(a), next_random(rng));
     dbg_set_pc(c, pc);
@@ -295,7 +440,7 @@
     debug_program(debug_words);
     reset_halted(8);
     load_words(debug_words);
-    apb_write(16'h1000 + 16'(4 * DBG_SOURCE2), 32'h0000_0233);
+    host_write(16'h1000 + 16'(4 * DBG_SOURCE2), 32'h0000_0233);
     dkd_tb_pkg::checking = 1;
     debug_start_context(0, boot_addr);
     if (contexts > 1) debug_start_context(1, 32'h400);
@@ -308,13 +453,13 @@
   task automatic debug_finish();
     for (int c = 0; c < NCTX; c++) begin
       if (iss.state[c] == ST_FREE) continue;
-      if (iss.state[c] != ST_HALT) dbg_halt(c);
+      dbg_stop(c);
       dbg_item_write(c, {11'd0, DBG_EXIT_REG}, 32'h1);
       dbg_item_write(c, SEL_CSR + 16'(CSR_MIE), 32'h0);
-      apb_write(dbg_reg(c, DBG_CFG), 32'h0);
+      host_write(dbg_reg(c, DBG_CFG), 32'h0);
     end
-    for (int i = 0; i < 4; i++) apb_write(BP_BASE + 16'(8 * i) + 16'h4, 32'h0);
-    for (int j = 0; j < 2; j++) apb_write(WP_BASE + 16'(8 * j) + 16'h4, 32'h0);
+    for (int i = 0; i < 4; i++) host_write(BP_BASE + 16'(8 * i) + 16'h4, 32'h0);
+    for (int j = 0; j < 2; j++) host_write(WP_BASE + 16'(8 * j) + 16'h4, 32'h0);
     for (int c = NCTX - 1; c >= 0; c--) if (iss.state[c] == ST_HALT) dbg_resume(c);
     wait_end();
     halt_all();
@@ -333,13 +478,13 @@
     dbg_item_read(1, 16'd5, data);
     dbg_item_write(1, 16'd5, 32'h1234);
     dbg_step(1);
-    apb_write(dbg_reg(1, DBG_PC), 32'h0000_0700);
+    host_write(dbg_reg(1, DBG_PC), 32'h0000_0700);
 
     for (int c = 0; c < 2; c++) begin
       dbg_halt(c);
       dbg_expect_cause(c, HALT_REQUEST);
-      apb_expect(dbg_reg(c, DBG_STATUS), 32'h0000_0071, 32'h41);
-      apb_expect(dbg_reg(c, DBG_PC), 32'hFFFF_FFFF, iss.pc[c]);
+      host_expect(dbg_reg(c, DBG_STATUS), 32'h0000_0071, 32'h41);
+      host_expect(dbg_reg(c, DBG_PC), 32'hFFFF_FFFF, iss.pc[c]);
       for (int r = 0; r < 32; r++) dbg_item_read(c, 16'(r), data);
       for (int a = 0; a < 8; a++) dbg_item_read(c, SEL_ACC + 16'(a), data);
       foreach (csr_list[i]) dbg_item_read(c, SEL_CSR + 16'(csr_list[i]), data);
@@ -384,7 +529,7 @@
     // halt both, resume in the other order, a halt request to a halted context changes nothing
     dbg_halt(1);
     dbg_halt(0);
-    apb_write(dbg_reg(0, DBG_CTRL), 32'h1);
+    host_write(dbg_reg(0, DBG_CTRL), 32'h1);
     dbg_wait_halted(0);
     dbg_resume(1);
     repeat (40) tick();
@@ -403,9 +548,15 @@
     bit [31:0] data;
     debug_start(4);
 
-    // primary and secondary loops, halted at the same packet on every pass
+    // primary and secondary loops, halted at the same packet on every pass. Breakpoints,
+    // watchpoints and DBG_CFG change only while the contexts they concern are halted, because a
+    // packet already past the compare when the register changes is not halted
+    dbg_halt(0);
+    dbg_halt(1);
     dbg_set_break(0, DBG_LOOP0 + 16, 4'b0001);
     dbg_set_break(1, DBG_LOOP1, 4'b0010);
+    dbg_resume(0);
+    dbg_resume(1);
     for (int pass = 0; pass < 3; pass++) begin
       dbg_wait_halted(0);
       dbg_expect_cause(0, HALT_BREAK);
@@ -451,7 +602,9 @@
     repeat (300) tick();
 
     // ebreak halts context 3 only while DBG_CFG.EBREAK is set
-    apb_write(dbg_reg(3, DBG_CFG), 32'h1);
+    dbg_halt(3);
+    host_write(dbg_reg(3, DBG_CFG), 32'h1);
+    dbg_resume(3);
     dbg_wait_halted(3);
     dbg_expect_cause(3, HALT_EBREAK);
     dbg_resume(3);
@@ -460,7 +613,7 @@
     dbg_set_pc(3, DBG_EBREAK3 + 16);
     dbg_resume(3);
     dbg_wait_halted(3);
-    apb_write(dbg_reg(3, DBG_CFG), 32'h0);
+    host_write(dbg_reg(3, DBG_CFG), 32'h0);
     dbg_resume(3);
     repeat (200) tick();
     dbg_halt(3);
@@ -469,12 +622,15 @@
     debug_finish();
   endtask
 
-  // watchpoints on loads of the primary and on the store of a split secondary packet
+  // watchpoints on the store of a split secondary packet and on loads and stores of the primary.
+  // the first packet after a resume or a step is not checked, so a resume goes on past the hit
   task automatic test_debug_watch();
     bit [31:0] data;
     debug_start(2);
 
+    dbg_halt(1);
     dbg_set_watch(0, DBG_DATA1 + 8, 4'b0010, 1'b0, 1'b1);
+    dbg_resume(1);
     for (int pass = 0; pass < 3; pass++) begin
       dbg_wait_halted(1);
       dbg_expect_cause(1, HALT_WATCH);
@@ -484,36 +640,35 @@
       dbg_item_read(1, 16'd7, data);
       if (pass == 1) begin
         dbg_step(1);
-        dbg_expect_cause(1, HALT_WATCH);
+        dbg_expect_cause(1, HALT_STEP);
         dbg_mem_read(DBG_DATA1 + 8, data);
       end
-      apb_write(WP_BASE + 16'h4, 32'h0);
-      dbg_step(1);
-      dbg_expect_cause(1, HALT_STEP);
-      dbg_mem_read(DBG_DATA1 + 8, data);
-      dbg_set_watch(0, DBG_DATA1 + 8, 4'b0010, 1'b0, 1'b1);
       dbg_resume(1);
     end
-    apb_write(WP_BASE + 16'h4, 32'h0);
+    dbg_wait_halted(1);
+    host_write(WP_BASE + 16'h4, 32'h0);
+    dbg_resume(1);
 
-    // loads only on the primary, whose store to the same word in the next packet passes until stores are watched
+    // loads only, then loads and stores, whose store in the packet after the load halts
+    dbg_halt(0);
     dbg_set_watch(1, DBG_DATA0 + 4, 4'b0001, 1'b1, 1'b0);
+    dbg_resume(0);
     for (int pass = 0; pass < 2; pass++) begin
       dbg_wait_halted(0);
       dbg_expect_cause(0, HALT_WATCH);
       dbg_item_read(0, 16'd10, data);
-
-      // a resume would meet the same load again, so the host steps past it unwatched
-      apb_write(WP_BASE + 16'hC, 32'h0);
-      dbg_step(0);
-      dbg_expect_cause(0, HALT_STEP);
-      dbg_set_watch(1, DBG_DATA0 + 4, 4'b0001, 1'b1, pass == 1);
       dbg_resume(0);
     end
     dbg_wait_halted(0);
+    dbg_set_watch(1, DBG_DATA0 + 4, 4'b0001, 1'b1, 1'b1);
+    dbg_resume(0);
+    dbg_wait_halted(0);
     dbg_expect_cause(0, HALT_WATCH);
+    if (iss.pc[0] != DBG_LOAD0 + 16)
+      dkd_tb_pkg::fail($sformatf("store watchpoint halted the primary at %08x, not at its store %08x", iss.pc[0],
+                                 DBG_LOAD0 + 16));
     dbg_mem_read(DBG_DATA0 + 4, data);
-    apb_write(WP_BASE + 16'hC, 32'h0);
+    host_write(WP_BASE + 16'hC, 32'h0);
     dbg_resume(0);
     debug_finish();
   endtask
@@ -564,9 +719,9 @@
     dbg_mem_write(DEV_SLVERR_LO + 32'h20, 32'h1);
     dbg_mem_read(DEV_DECERR_LO + 32'h10, data);
     dbg_mem_write(DEV_DECERR_LO + 32'h14, 32'h1);
-    apb_expect(DBG_MEM_ADDR, 32'hFFFF_FFFF, DEV_DECERR_LO + 32'h14);
-    apb_write(DBG_MEM_ADDR, 32'h0002_0003);
-    apb_expect(DBG_MEM_ADDR, 32'hFFFF_FFFF, 32'h0002_0000);
+    host_expect(DBG_MEM_ADDR, 32'hFFFF_FFFF, DEV_DECERR_LO + 32'h14);
+    host_write(DBG_MEM_ADDR, 32'h0002_0003);
+    host_expect(DBG_MEM_ADDR, 32'hFFFF_FFFF, 32'h0002_0000);
     dbg_mem_read(DBG_DATA1, data);
     dbg_resume(1);
     debug_finish();
@@ -579,7 +734,7 @@
     for (int stepie = 0; stepie < 2; stepie++) begin
       repeat (50) tick();
       dbg_halt(2);
-      apb_write(dbg_reg(2, DBG_CFG), {30'd0, stepie[0], 1'b0});
+      host_write(dbg_reg(2, DBG_CFG), {30'd0, stepie[0], 1'b0});
       u_irq.set_level(DBG_SOURCE2, 1'b1);
       repeat (2) tick();
       u_irq.set_level(DBG_SOURCE2, 1'b0);
@@ -616,9 +771,9 @@
     bit ok;
     u_mem.configure(dkd_tb_pkg::seed + 3, 40, 50, 20, 40, 4);
     debug_start(2);
-    apb_write(DBG_MEM_ADDR, DEV_BASE + 32'h0020_0000);
+    host_write(DBG_MEM_ADDR, DEV_BASE + 32'h0020_0000);
     fork
-      u_apb.transfer(1'b0, DBG_MEM_DATA, 32'h0, 4'h0, rdata, slverr, ok);
+      apb_call(1'b0, DBG_MEM_DATA, 32'h0, 4'h0, rdata, slverr, ok);
       begin
         while (!(s_apb_psel && s_apb_penable)) tick();
         repeat (3 + random_below(4)) tick();
@@ -637,7 +792,7 @@
     iss.write_word(DBG_DATA0 + 8, debug_words[DBG_DATA0+8]);
     rst_n <= 1'b1;
     dbg_mem_read(DBG_DATA0 + 8, data);
-    apb_expect(dbg_reg(0, DBG_STATUS), 32'h0000_0071, 32'h41);
+    host_expect(dbg_reg(0, DBG_STATUS), 32'h0000_0071, 32'h41);
     dbg_item_read(0, SEL_CSR + 16'(CSR_MSTATUS), data);
     dbg_item_read(1, 16'd5, data);
 

@@ -390,15 +390,94 @@ module tb_top;
     end
   end
 
+  // every device write to one flag address must come after the response of
+  // one more d-cache write-back (write ids 4 to 7)
+  bit [31:0] fence_flag = 0;
+  int writeback_answers = 0;
+  int flag_writes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writeback_answers <= 0;
+      flag_writes <= 0;
+    end else if (fence_flag != 0) begin
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid >= 3'd4) writeback_answers <= writeback_answers + 1;
+      if (m_axi_awvalid && m_axi_awready && m_axi_awaddr == fence_flag) begin
+        flag_writes <= flag_writes + 1;
+        if (writeback_answers < flag_writes + 1 && dkd_tb_pkg::checking)
+          dkd_tb_pkg::fail($sformatf("device flag write %0d sent with %0d write-backs answered", flag_writes + 1,
+                                     writeback_answers));
+      end
+    end
+  end
+
+  // Every apb transfer goes through this one process, because the simulator
+  // expands a task at each of its call sites and the host's transfer at every
+  // call made the testbench slow to compile.
+  typedef struct packed {
+    bit write;
+    bit [15:0] addr;
+    bit [31:0] wdata;
+    bit [3:0] strb;
+  } apb_request_t;
+
+  typedef struct packed {
+    bit [31:0] rdata;
+    bit slverr;
+    bit ok;
+  } apb_response_t;
+
+  mailbox #(apb_request_t) apb_requests = new();
+  mailbox #(apb_response_t) apb_responses = new();
+  semaphore apb_turn = new(1);
+
+  initial begin
+    apb_request_t request;
+    apb_response_t response;
+    forever begin
+      apb_requests.get(request);
+      u_apb.transfer(request.write, request.addr, request.wdata, request.strb, response.rdata, response.slverr,
+                     response.ok);
+      apb_responses.put(response);
+    end
+  end
+
+  task automatic apb_call(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
+                          output bit slverr, output bit ok);
+    apb_request_t request;
+    apb_response_t response;
+    request.write = write;
+    request.addr = addr;
+    request.wdata = wdata;
+    request.strb = strb;
+    apb_turn.get(1);
+    apb_requests.put(request);
+    apb_responses.get(response);
+    apb_turn.put(1);
+    rdata = response.rdata;
+    slverr = response.slverr;
+    ok = response.ok;
+  endtask
+
   // system registers over apb, mirrored into the model
   task automatic apb_write(bit [15:0] offset, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit expect_error = !(sys_offset_mapped(offset) && sys_offset_writable(offset));
-    u_apb.write(offset, data, strb, expect_error);
+    bit [31:0] rdata;
+    bit slverr;
+    bit ok;
+    apb_call(1'b1, offset, data, strb, rdata, slverr, ok);
+    if (ok && slverr != expect_error)
+      dkd_tb_pkg::fail($sformatf("apb write of %04x: pslverr %0d, expected %0d", offset, slverr, expect_error));
     if (!expect_error) iss.sys_write(offset, data, strb);
   endtask
 
   task automatic apb_read(bit [15:0] offset, output bit [31:0] data);
-    u_apb.read(offset, data, !sys_offset_mapped(offset));
+    bit expect_error = !sys_offset_mapped(offset);
+    bit slverr;
+    bit ok;
+    apb_call(1'b0, offset, 32'h0, 4'h0, data, slverr, ok);
+    if (ok && slverr != expect_error)
+      dkd_tb_pkg::fail($sformatf("apb read of %04x: pslverr %0d, expected %0d", offset, slverr, expect_error));
   endtask
 
   task automatic apb_expect(bit [15:0] offset, bit [31:0] mask, bit [31:0] expected);
@@ -623,10 +702,10 @@ module tb_top;
     bit running[NCTX];
     phase = "halting";
     for (int c = 0; c < NCTX; c++) begin
-      running[c] = (iss.state[c] == ST_RUN || iss.state[c] == ST_WFI);
+      running[c] = !iss.is_halted(c) && iss.state[c] != ST_FREE;
       if (running[c]) apb_write(SYS_DBG + 16'(256 * c), 32'h1);
     end
-    for (int c = 0; c < NCTX; c++) if (running[c]) dbg_wait_halted(c, 200);
+    for (int c = 0; c < NCTX; c++) if (running[c] || iss.halt_unseen[c]) dbg_wait_halted(c, 200);
   endtask
 
   // one-word dma writes asked for by the program through the testbench registers
@@ -661,6 +740,7 @@ module tb_top;
     dev_store_t head;
     while (u_mem.write_log.size() != 0) begin
       beat = u_mem.write_log.pop_front();
+      if (beat.id >= 4) continue;
       lanes = beat.data >> (8 * beat.addr[3:0]);
       mask = (beat.size == 0) ? 32'hFF : (beat.size == 1) ? 32'hFFFF : 32'hFFFF_FFFF;
       value = lanes[31:0] & mask;
@@ -747,6 +827,11 @@ module tb_top;
       $display("reads of id %0d stalled %0d cycles with an edge on source %0d: %0d", u_mem.ar_stall_id,
                u_mem.ar_stall_cycles, ar_stall_source, u_mem.ar_stalls);
       if (u_mem.ar_stalls == 0) dkd_tb_pkg::fail($sformatf("no read of id %0d to stall", u_mem.ar_stall_id));
+    end
+    if (fence_flag != 0) begin
+      $display("fence: %0d device flag writes, each after a held write-back response, %0d write-backs answered",
+               flag_writes, writeback_answers);
+      if (flag_writes == 0) dkd_tb_pkg::fail("no device flag write seen");
     end
     if (min_read_ids > 0) begin
       $display("read ids outstanding at once: at most %0d (required %0d)", read_ids_peak, min_read_ids);
@@ -1595,6 +1680,7 @@ module tb_top;
     if ($test$plusargs("icache")) iss.icache_present = 1;
     if ($test$plusargs("dcache")) iss.dcache_present = 1;
     if ($value$plusargs("min_read_ids=%d", value)) min_read_ids = value;
+    if ($value$plusargs("fence_flag=%h", value)) fence_flag = value;
 
     if (dkd_tb_pkg::test_name == "irq_latency") test_irq_latency();
     else if (dkd_tb_pkg::test_name == "debug_halt") test_debug_halt();

@@ -131,6 +131,22 @@ found by a test, a proof or by reading.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
   not covered.
+- The tests of the MPU (`mpu`, `randuser_1`, `randuser_2`, `isolation_mpu`),
+  of debug (`debug_halt`, `debug_break`, `debug_watch`, `debug_mem`,
+  `debug_step_irq`, `debug_reset`, `isolation_debug`) and of cacheable data
+  (`randcache_1`, `randcache_2`, `isolation_cache`, `target_irq_sec_miss`,
+  `target_irq_pri_miss`) wait for those units and are listed as known
+  failures until they pass.
+- The model accepts a requested halt after at most six more retired packets,
+  a bound that the specification does not state. A halt that a program
+  requests through the system registers and releases again is not checked at
+  its boundary, because the testbench never sees it.
+- Debug reads of TCM words are compared with the model only where the tests
+  read data of a halted context, because the model makes stores visible at
+  commit and the design at drain.
+- The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
+  result depends on whether the line was evicted first. The D-cache unit
+  testbench covers DINVAL on lines that only the invalidating context writes.
 - `make pnr` has not passed. No unit reached a routed and checked layout: the
   system register block was stopped in detailed routing after 51 minutes, and
   the AXI slave failed hold repair in clock-tree synthesis because the port
