@@ -343,7 +343,7 @@ module tb_top;
     if (iss != null) begin
       while (u_mem.read_log.size() != 0) begin
         entry = u_mem.read_log.pop_front();
-        if (entry.id < 6) continue;
+        if (entry.id != 8'(RID_PDEV) && entry.id != 8'(RID_SDEV)) continue;
         read.addr = entry.addr;
         read.size = entry.size;
         read.id = entry.id[2:0];
@@ -646,7 +646,7 @@ module tb_top;
     load_words(words);
   endtask
 
-  // cacheable words go straight into the bus memory model
+  // tcm words go in over dma, cacheable words straight into the memory model
   task automatic load_words(bit [31:0] words[bit [31:0]]);
     bit [31:0] tcm_words[bit [31:0]];
     foreach (words[addr]) begin
@@ -658,7 +658,7 @@ module tb_top;
       iss.cmem[addr[31:2]] = words[addr];
       for (int b = 0; b < 4; b++) u_mem.mem[{addr[31:2], 2'b00}+b] = words[addr][8*b+:8];
     end
-    dma_write_words(tcm_words);
+    if (tcm_words.size() != 0) dma_write_words(tcm_words);
   endtask
 
   // reset with boot_run low, so that context 0 waits halted for the image
