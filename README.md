@@ -131,7 +131,7 @@ found by a test, a proof or by reading.
 - Packet step, breakpoints, watchpoints and register and memory access over
   APB are not built, so the corner case of an interrupt during a packet step is
   not covered.
-- The tests of the MPU (`mpu`, `randuser_1`, `randuser_2`, `isolation_mpu`),
+- The tests of the MPU (`mpu_user`, `randuser_1`, `randuser_2`, `isolation_mpu`),
   of debug (`debug_halt`, `debug_break`, `debug_watch`, `debug_mem`,
   `debug_step_irq`, `debug_reset`, `isolation_debug`) and of cacheable data
   (`randcache_1`, `randcache_2`, `isolation_cache`, `target_irq_sec_miss`,
