@@ -74,6 +74,7 @@ module dkd_trap (
     input  wire [            `DKD_NCTX-1:0] loc_buserr,
     input  wire [            `DKD_NCTX-1:0] loc_sched,
     output wire [            `DKD_NCTX-1:0] irq_ack,
+    output wire [            `DKD_NCTX-1:0] irq_entry,
     output wire [            `DKD_NCTX-1:0] irq_hold,
 
     // scheduler
@@ -350,6 +351,9 @@ module dkd_trap (
           .rt_div_rd(rt_div_rd[ctx*RegW+:RegW]),
           .rt_div_data(rt_div_data[ctx*XLen+:XLen])
       );
+
+      // every interrupt entry, local ones included, for the merge boost
+      assign irq_entry[ctx] = trap_req_new[ctx] & |(trap_req_cause[ctx*CauseW+:CauseW] & `DKD_IRQ_FLAG);
     end
   endgenerate
 
