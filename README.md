@@ -156,8 +156,11 @@ found by a test, a proof or by reading.
   read data of a halted context, because the model makes stores visible at
   commit and the design at drain.
 - The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
-  result depends on whether the line was evicted first. The D-cache unit
-  testbench covers DINVAL on lines that only the invalidating context writes.
+  result depends on whether the line was evicted first.
+- The D-cache has no unit testbench of its own yet, so MSHR-full, same-line
+  misses, an eviction racing a refill of its line and bus errors on refills and
+  write-backs are covered only as far as the top-level random programs reach
+  them.
 - `make pnr` has not passed. No unit reached a routed and checked layout: the
   system register block was stopped in detailed routing after 51 minutes, and
   the AXI slave failed hold repair in clock-tree synthesis because the port
