@@ -1,6 +1,7 @@
 # cache-missing secondary: eight lines of one set per context in four ways, so
 # every load misses and every store dirties a line that is evicted later, a
 # device read on every pass and a line clean every sixteenth pass
+  .text
 miss_main:
   pkt nop, nop, nop, "csrr t0, mhartid"
   pkt "slli t0, t0, 6", "lui s0, 0x80000"
