@@ -311,6 +311,8 @@ package dkd_model_pkg;
     bit [3:0] itcm_valid[ITCM_WORDS];
     bit [31:0] dtcm[DTCM_WORDS];
     bit [3:0] dtcm_valid[DTCM_WORDS];
+    // code in the cacheable region, by word address
+    bit [31:0] cached_code[bit [29:0]];
 
     // architectural state per context
     bit [31:0] x[NCTX][32];
@@ -339,8 +341,7 @@ package dkd_model_pkg;
     bit [31:0] mpucfg[NCTX][MPU_REGIONS];
     longint mpu_faults[NCTX];
 
-    // cacheable memory, zero where never written, as the bus memory model behind it
-    bit icache_present = 0;
+    // cacheable data, zero where never written, as the bus memory model behind it
     bit dcache_present = 0;
     bit [31:0] cmem[bit [29:0]];
 
@@ -469,8 +470,25 @@ package dkd_model_pkg;
           dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], data, strb);
           dtcm_valid[addr[16:2]] |= strb;
         end
-        default: ;
+        default:
+        if (addr >= CACHE_BASE)
+          cached_code[addr[31:2]] = strobe_merge(cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 0, data, strb);
       endcase
+    endfunction
+
+    // a fetch from the cacheable region sees memory, the i-cache being invisible,
+    // and faults when an error window touches the packet's 64-byte line
+    function bit fetch_ok(bit [31:0] addr);
+      bit [31:0] line = {addr[31:6], 6'd0};
+      if (addr < ITCM_BASE + ITCM_SIZE) return 1;
+      if (addr < CACHE_BASE) return 0;
+      foreach (err_windows[i]) if (err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 0;
+      return 1;
+    endfunction
+
+    function bit [31:0] fetch_word(bit [31:0] addr);
+      if (addr < ITCM_BASE + ITCM_SIZE) return itcm[addr[15:2]];
+      return cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 32'h0;
     endfunction
 
     function bit [31:0] read_word(bit [31:0] addr);
@@ -884,16 +902,14 @@ package dkd_model_pkg;
       err = {err, debug_retire(c, p)};
 
       // fetch
-      if (p >= ITCM_BASE + ITCM_SIZE && !(icache_present && region_of(p) == REGION_CACHE))
-        return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (!fetch_ok(p)) return trap_entry(c, r, EXC_INSN_FAULT, p);
       if (!mpu_allows(c, p, MPU_X)) return mpu_fault(c, r, EXC_INSN_FAULT, p);
       for (int k = 0; k < 4; k++) begin
-        if (region_of(p) == REGION_CACHE) begin
-          op[k] = cache_word(p + 4 * k);
-          continue;
-        end
-        op[k] = itcm[int'(p[15:2])+k];
-        if (!itcm_loaded[int'(p[15:2])+k]) err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
+        op[k] = fetch_word(p + 4 * k);
+        if (p < CACHE_BASE && !itcm_loaded[int'(p[15:2])+k])
+          err = $sformatf("fetch of unloaded I-TCM word at %08x", p + 4 * k);
+        if (p >= CACHE_BASE && !cached_code.exists(p[31:2] + k))
+          err = $sformatf("fetch of unloaded cacheable word at %08x", p + 4 * k);
       end
 
       // packet legality
@@ -1215,8 +1231,8 @@ package dkd_model_pkg;
 
     // a packet of four canonical nops is passed over without a retire event
     function bit packet_empty(int c);
-      if (pc[c] >= ITCM_BASE + ITCM_SIZE) return 0;
-      for (int k = 0; k < 4; k++) if (itcm[int'(pc[c][15:2])+k] != NOP) return 0;
+      if (!fetch_ok(pc[c])) return 0;
+      for (int k = 0; k < 4; k++) if (fetch_word(pc[c] + 4 * k) != NOP) return 0;
       return 1;
     endfunction
 
@@ -1389,7 +1405,8 @@ package dkd_model_pkg;
     endfunction
 
     function bit [31:0] cache_word(bit [31:0] addr);
-      return cmem.exists(addr[31:2]) ? cmem[addr[31:2]] : 32'h0;
+      if (cmem.exists(addr[31:2])) return cmem[addr[31:2]];
+      return cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 32'h0;
     endfunction
 
     // memory protection
