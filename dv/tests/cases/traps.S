@@ -159,6 +159,9 @@ illegal_thread_join:
 illegal_thread_exit:
   pkt nop, nop, nop, ".insn r DKD_OPC_CUSTOM3, 2, 0, x0, a1, x0"
   expect_trap CAUSE_ILLEGAL, illegal_thread_exit, 0
+illegal_custom3_funct3:
+  pkt nop, nop, nop, ".insn r DKD_OPC_CUSTOM3, 4, 0, x0, x0, x0"
+  expect_trap CAUSE_ILLEGAL, illegal_custom3_funct3, 0
 illegal_csr_mpu:
   pkt nop, nop, nop, "csrr a0, 0x7D0"
   expect_trap CAUSE_ILLEGAL, illegal_csr_mpu, 0
