@@ -21,6 +21,7 @@ package dkd_model_pkg;
     REGION_DTCM,
     REGION_SYS,
     REGION_DEV,
+    REGION_CACHE,
     REGION_NONE
   } region_e;
 
@@ -54,6 +55,28 @@ package dkd_model_pkg;
   localparam bit [11:0] CSR_PRIMARY = 12'h7C1;
   localparam bit [11:0] CSR_LEVEL = 12'h7C2;
   localparam bit [11:0] CSR_TID = 12'hFC0;
+  localparam bit [11:0] CSR_MPUADDR0 = 12'h7D0;
+  localparam bit [11:0] CSR_MPUCFG0 = 12'h7E0;
+
+  // mpu permission bits of mpucfg
+  localparam int MPU_R = 0;
+  localparam int MPU_W = 1;
+  localparam int MPU_X = 2;
+  localparam int MPU_EN = 3;
+  localparam int MPU_L = 4;
+  localparam bit [31:0] MPUCFG_MASK = 32'hFFFF_FFFF;
+  localparam int MPU_REGIONS = 16;
+
+  // debug halt causes, one bit each in DBG_CAUSE
+  localparam int HALT_REQUEST = 0;
+  localparam int HALT_BOOT = 1;
+  localparam int HALT_STEP = 2;
+  localparam int HALT_BREAK = 3;
+  localparam int HALT_WATCH = 4;
+  localparam int HALT_EBREAK = 5;
+
+  // a halt request may still see the packets already in the pipeline commit
+  localparam int HALT_DRAIN_PACKETS = 6;
 
   localparam bit [31:0] MSTATUS_MASK = 32'h0000_1888;
   localparam bit [31:0] MIE_MASK = 32'h0003_0800;
@@ -259,6 +282,7 @@ package dkd_model_pkg;
     if (a >= DTCM_BASE && a < DTCM_BASE + DTCM_SIZE) return REGION_DTCM;
     if (a >= SYS_BASE && a < SYS_BASE + SYS_SIZE) return REGION_SYS;
     if (a >= DEV_BASE && a < DEV_END) return REGION_DEV;
+    if (a >= CACHE_BASE) return REGION_CACHE;
     return REGION_NONE;
   endfunction
 
@@ -289,7 +313,9 @@ package dkd_model_pkg;
     if (w == 16'h1100 || w == 16'h1104) return 1;
     if (w >= 16'h1110 && w <= 16'h111C) return 1;
     if (w == 16'h1120 || w == 16'h1124) return 1;
-    if (w >= 16'h2000 && w < 16'h2400 && w[7:0] <= 8'h0C) return 1;
+    if (w >= 16'h2000 && w < 16'h2400 && w[7:0] <= 8'h18) return 1;
+    if (w >= 16'h2400 && w < 16'h2430) return 1;
+    if (w == 16'h2440 || w == 16'h2444) return 1;
     return 0;
   endfunction
 
@@ -299,7 +325,9 @@ package dkd_model_pkg;
     if (w >= 16'h1000 && w <= 16'h10FC) return 1;
     if (w == 16'h1100 || w == 16'h1104) return 1;
     if (w >= 16'h1110 && w <= 16'h111C) return 1;
-    if (w >= 16'h2000 && w < 16'h2400 && (w[7:0] == 8'h00 || w[7:0] == 8'h08)) return 1;
+    if (w >= 16'h2000 && w < 16'h2400 && w[7:0] <= 8'h18 && w[7:0] != 8'h04 && w[7:0] != 8'h0C) return 1;
+    if (w >= 16'h2400 && w < 16'h2430) return 1;
+    if (w == 16'h2440 || w == 16'h2444) return 1;
     return 0;
   endfunction
 
@@ -341,6 +369,33 @@ package dkd_model_pkg;
     bit resv_maybe[NCTX];
     longint resv_cleared[NCTX];
     bit [1:0] primary;
+
+    // memory protection
+    bit mpu_present = 0;
+    bit [31:0] mpuaddr[NCTX][MPU_REGIONS];
+    bit [31:0] mpucfg[NCTX][MPU_REGIONS];
+    longint mpu_faults[NCTX];
+
+    // cacheable data, zero where never written, as the bus memory model behind it
+    bit dcache_present = 0;
+    bit [31:0] cmem[bit [29:0]];
+
+    // debug
+    bit [1:0] dbg_cfg[NCTX];
+    bit [15:0] dbg_sel[NCTX];
+    bit [31:0] bp_addr[4];
+    bit [3:0] bp_mask[4];
+    bit [31:0] wp_addr[2];
+    bit [31:0] wp_ctrl[2];
+    bit [31:0] dbg_mem_addr;
+    bit halt_request[NCTX];
+    int halt_drained[NCTX];
+    bit stepping[NCTX];
+    int step_events[NCTX];
+    int bp_skip[NCTX];
+    bit [5:0] halt_cause[NCTX];
+    bit halt_unseen[NCTX];
+    longint halts[NCTX];
 
     // committed stores that have not drained, and recent d-tcm writes. The
     // testbench drains them in the design's order, and without it a store
@@ -445,6 +500,8 @@ package dkd_model_pkg;
         irqs[c] = 0;
       end
       primary = 0;
+      mpu_reset();
+      debug_reset(boot_run);
       foreach (intc_cfg[n]) intc_cfg[n] = 0;
       buserr = 0;
       buserr_addr = 0;
@@ -640,10 +697,13 @@ package dkd_model_pkg;
       end else if (w >= 16'h1110 && w <= 16'h111C) begin
         if (strb[0]) thresh[w[3:2]] = data[3:0];
       end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h00) begin
-        if (strb[0] && data[0]) halt(int'(w[9:8]));
-        if (strb[0] && data[1]) resume(int'(w[9:8]));
+        if (strb[0] && data[0]) request_halt(int'(w[9:8]));
+        if (strb[0] && data[1]) request_resume(int'(w[9:8]));
+        if (strb[0] && data[2]) request_step(int'(w[9:8]));
       end else if (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h08) begin
-        set_pc(int'(w[9:8]), strobe_merge(pc[w[9:8]], data, strb));
+        if (is_halted(int'(w[9:8]))) set_pc(int'(w[9:8]), strobe_merge(pc[w[9:8]], data, strb));
+      end else if (w >= 16'h2000) begin
+        debug_reg_write(w, data, strb);
       end
     endfunction
 
@@ -701,7 +761,7 @@ package dkd_model_pkg;
         CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH, CSR_CYCLE, CSR_INSTRET, CSR_CYCLEH,
         CSR_INSTRETH, CSR_MHARTID, CSR_PRIO, CSR_PRIMARY, CSR_LEVEL, CSR_TID:
         return 1;
-        default: return 0;
+        default: return mpu_csr(n);
       endcase
     endfunction
 
@@ -741,6 +801,7 @@ package dkd_model_pkg;
           return {24'd0, tid[c]};
         end
         default: begin
+          if (mpu_csr(n)) return mpu_csr_read(c, n);
           // mip and the cycle counters follow the clock, not the program
           free = 1;
           return 32'h0;
@@ -765,7 +826,7 @@ package dkd_model_pkg;
           level[c] = v[7:0];
           level_known[c] = 1;
         end
-        default: ;
+        default: if (mpu_csr(n)) mpu_csr_write(c, n, v);
       endcase
     endfunction
 
@@ -878,7 +939,7 @@ package dkd_model_pkg;
               if (rd != 0 || rs2 != 0) return 0;
               case (f7)
                 7'd0, 7'd1, 7'd2: return lspos;
-                7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0;
+                7'd4, 7'd5, 7'd6, 7'd8: return lspos && rs1 == 0 && priv[c] == PRIV_M;
                 default: return 0;
               endcase
             end
@@ -1008,9 +1069,11 @@ package dkd_model_pkg;
       if (state[c] == ST_FREE) err = $sformatf("context %0d retired a packet while free", c);
       if (state[c] == ST_JOIN)
         err = $sformatf("context %0d retired a packet while asleep in a join on thread %0d", c, join_target[c]);
+      err = {err, debug_retire(c, p)};
 
       // fetch
       if (!fetch_ok(p)) return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (!mpu_allows(c, p, MPU_X)) return mpu_fault(c, r, EXC_INSN_FAULT, p);
       for (int k = 0; k < 4; k++) begin
         op[k] = fetch_word(p + 4 * k);
         if (p < CACHE_BASE && !itcm_loaded[int'(p[15:2])+k])
@@ -1126,11 +1189,15 @@ package dkd_model_pkg;
               trap3 = 1;
               cause3 = EXC_LOAD_MISALIGN;
               tval3 = addr;
+            end else if (!mpu_allows(c, addr, MPU_R)) begin
+              trap3 = 1;
+              cause3 = EXC_LOAD_FAULT;
+              tval3 = addr;
             end else begin
               case (reg_kind)
                 REGION_DTCM: value[3] = dtcm_load(c, obs, op3[11:7], addr, f3, err);
                 REGION_SYS: begin
-                  if (!sys_offset_mapped(addr[15:0])) begin
+                  if (!sys_offset_mapped(addr[15:0]) || apb_only(addr[15:0])) begin
                     trap3 = 1;
                     cause3 = EXC_LOAD_FAULT;
                     tval3 = addr;
@@ -1138,6 +1205,14 @@ package dkd_model_pkg;
                     word = sys_read(c, addr[15:0], free);
                     value[3] = load_extend(word, addr[1:0], f3);
                     if (free) r.wfree[3] = 1;
+                  end
+                end
+                REGION_CACHE: begin
+                  if (dcache_present) value[3] = load_extend(cache_word(addr), addr[1:0], f3);
+                  else begin
+                    trap3 = 1;
+                    cause3 = EXC_LOAD_FAULT;
+                    tval3 = addr;
                   end
                 end
                 REGION_DEV: begin
@@ -1171,7 +1246,11 @@ package dkd_model_pkg;
               trap3 = 1;
               cause3 = EXC_STORE_MISALIGN;
               tval3 = addr;
-            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE) begin
+            end else if (!mpu_allows(c, addr, MPU_W)) begin
+              trap3 = 1;
+              cause3 = EXC_STORE_FAULT;
+              tval3 = addr;
+            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE || (reg_kind == REGION_CACHE && !dcache_present)) begin
               trap3 = 1;
               cause3 = EXC_STORE_FAULT;
               tval3 = addr;
@@ -1191,7 +1270,7 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_STORE_MISALIGN;
                 tval3 = addr;
-              end else if (region_of(addr) != REGION_DTCM) begin
+              end else if (!mpu_allows(c, addr, MPU_W) || !reservable(addr)) begin
                 trap3 = 1;
                 cause3 = EXC_STORE_FAULT;
                 tval3 = addr;
@@ -1216,11 +1295,12 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_LOAD_MISALIGN;
                 tval3 = addr;
-              end else if (region_of(addr) != REGION_DTCM) begin
+              end else if (!mpu_allows(c, addr, MPU_R) || !reservable(addr)) begin
                 trap3 = 1;
                 cause3 = EXC_LOAD_FAULT;
                 tval3 = addr;
-              end else value[3] = dtcm_load(c, obs, op3[11:7], addr, 3'b010, err);
+              end else value[3] = (region_of(addr) == REGION_CACHE) ? cache_word(addr) :
+                                  dtcm_load(c, obs, op3[11:7], addr, 3'b010, err);
             end
           end
 
@@ -1253,6 +1333,7 @@ package dkd_model_pkg;
               end else if (op3 == 32'h0010_0073) begin
                 trap3 = 1;
                 cause3 = EXC_BREAK;
+
               end else if (op3 == 32'h3020_0073) begin
                 do_mret = 1;
                 npc = mepc[c];
@@ -1281,6 +1362,12 @@ package dkd_model_pkg;
 
           default: ;
         endcase
+      end
+
+      if (!trap3 && opc3 == 7'h7B && f3 == 3'b011 && op3[31:25] <= 7'd2 && !mpu_allows(c, a, MPU_W)) begin
+        trap3 = 1;
+        cause3 = EXC_STORE_FAULT;
+        tval3 = a;
       end
 
       if (trap3) return trap_entry(c, r, cause3, tval3);
@@ -1530,6 +1617,11 @@ package dkd_model_pkg;
           else sb[c].push_back('{pc_of, addr, strb, lanes, 1'b1});
         end
         REGION_SYS: if (sys_offset_writable(addr[15:0])) sys_write(addr[15:0], lanes, strb);
+        REGION_CACHE: begin
+          cmem[addr[31:2]] = strobe_merge(cache_word(addr), lanes, strb);
+          for (int o = 0; o < NCTX; o++)
+            if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
+        end
         REGION_DEV: begin
           d.pc = pc_of;
           d.addr = addr;
@@ -1598,6 +1690,7 @@ package dkd_model_pkg;
         err = {err, $sformatf(" interrupt code %0d cannot be raised in this release;", code)};
       end
       if (!enabled) err = {err, " interrupts disabled in M mode;"};
+      err = {err, debug_irq(c)};
 
       vector = {mtvec[c][31:4], 4'h0};
       if (mtvec[c][1:0] == 2'b01) vector = vector + 64 * code;
@@ -1651,6 +1744,326 @@ package dkd_model_pkg;
       else if (e.acc_we && (e.acc != o.acc || e.acc_data != o.acc_data))
         s = {s, $sformatf(" acc%0d=%010x/acc%0d=%010x;", o.acc, o.acc_data, e.acc, e.acc_data)};
       return s;
+    endfunction
+
+
+    // lr and sc reach the d-tcm, and cacheable lines once the d-cache is there
+    function bit reservable(bit [31:0] addr);
+      return region_of(addr) == REGION_DTCM || (dcache_present && region_of(addr) == REGION_CACHE);
+    endfunction
+
+    function bit [31:0] cache_word(bit [31:0] addr);
+      if (cmem.exists(addr[31:2])) return cmem[addr[31:2]];
+      return cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 32'h0;
+    endfunction
+
+    // memory protection
+
+    function void mpu_reset();
+      for (int c = 0; c < NCTX; c++) begin
+        foreach (mpuaddr[c][n]) begin
+          mpuaddr[c][n] = 0;
+          mpucfg[c][n] = 0;
+        end
+        mpu_faults[c] = 0;
+      end
+    endfunction
+
+    function bit mpu_csr(bit [11:0] n);
+      return mpu_present && n >= CSR_MPUADDR0 && n < CSR_MPUCFG0 + MPU_REGIONS;
+    endfunction
+
+    function bit [31:0] mpu_csr_read(int c, bit [11:0] n);
+      if (n < CSR_MPUCFG0) return mpuaddr[c][n[3:0]];
+      return mpucfg[c][n[3:0]];
+    endfunction
+
+    // a locked region ignores writes to both of its csrs until reset
+    function void mpu_csr_write(int c, bit [11:0] n, bit [31:0] v);
+      int region = int'(n[3:0]);
+      if (mpucfg[c][region][MPU_L]) return;
+      if (n < CSR_MPUCFG0) mpuaddr[c][region] = {v[31:5], 5'd0};
+      else mpucfg[c][region] = v & MPUCFG_MASK;
+    endfunction
+
+    function bit mpu_allows(int c, bit [31:0] addr, int permission);
+      if (!mpu_present) return 1;
+      for (int n = 0; n < MPU_REGIONS; n++) begin
+        if (!mpucfg[c][n][MPU_EN]) continue;
+        if (priv[c] == PRIV_M && !mpucfg[c][n][MPU_L]) continue;
+        if (addr[31:5] < mpuaddr[c][n][31:5] || addr[31:5] > mpucfg[c][n][31:5]) continue;
+        if (!mpucfg[c][n][permission]) mpu_faults[c]++;
+        return mpucfg[c][n][permission];
+      end
+      if (priv[c] == PRIV_U) mpu_faults[c]++;
+      return priv[c] == PRIV_M;
+    endfunction
+
+    function retire_t mpu_fault(int c, retire_t r, bit [31:0] cause, bit [31:0] tval);
+      return trap_entry(c, r, cause, tval);
+    endfunction
+
+    // debug
+
+    function void debug_reset(bit boot_run);
+      for (int c = 0; c < NCTX; c++) begin
+        dbg_cfg[c] = 0;
+        dbg_sel[c] = 0;
+        halt_request[c] = 0;
+        halt_drained[c] = 0;
+        stepping[c] = 0;
+        step_events[c] = 0;
+        bp_skip[c] = 0;
+        halt_cause[c] = 0;
+        halt_unseen[c] = 0;
+        halts[c] = 0;
+      end
+      if (!boot_run) halt_cause[0] = 6'(1 << HALT_BOOT);
+      foreach (bp_addr[i]) begin
+        bp_addr[i] = 0;
+        bp_mask[i] = 0;
+      end
+      foreach (wp_addr[j]) begin
+        wp_addr[j] = 0;
+        wp_ctrl[j] = 0;
+      end
+      dbg_mem_addr = 0;
+    endfunction
+
+    function bit break_hit(int c, bit [31:0] packet);
+      for (int i = 0; i < 4; i++) if (bp_mask[i][c] && bp_addr[i][31:4] == packet[31:4]) return 1;
+      return 0;
+    endfunction
+
+    function bit watch_hit(int c, bit [31:0] addr, bit is_store);
+      for (int j = 0; j < 2; j++)
+        if (wp_ctrl[j][c] && wp_addr[j][31:2] == addr[31:2] && wp_ctrl[j][is_store ? 9 : 8]) return 1;
+      return 0;
+    endfunction
+
+    // data address of the slot-3 load or store of the packet at pc, as the context would compute it now
+    function bit packet_access(int c, bit [31:0] packet, output bit [31:0] addr, output bit is_store);
+      bit [31:0] op3 = itcm[int'(packet[15:2])+3];
+      bit [31:0] base = x[c][op3[19:15]];
+      addr = 0;
+      is_store = 0;
+      if (op3[19:15] == 0) base = 0;
+      case (op3[6:0])
+        7'h03: addr = base + {{20{op3[31]}}, op3[31:20]};
+        7'h23: begin
+          addr = base + {{20{op3[31]}}, op3[31:25], op3[11:7]};
+          is_store = 1;
+        end
+        7'h2F: begin
+          addr = base;
+          is_store = op3[27];
+        end
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    // the halt that the program makes due at the context's next boundary, or -1.
+    // breakpoints and watchpoints skip the first packet after a resume or a step
+    function int halt_due(int c);
+      bit [31:0] addr;
+      bit is_store;
+      bit [31:0] p = pc[c];
+      if (state[c] != ST_RUN) return -1;
+      if (stepping[c] && step_events[c] != 0) return HALT_STEP;
+      if (p >= ITCM_BASE + ITCM_SIZE) return -1;
+      if (dbg_cfg[c][0] && itcm[int'(p[15:2])+3] == 32'h0010_0073) return HALT_EBREAK;
+      if (bp_skip[c] != 0) return -1;
+      if (break_hit(c, p)) return HALT_BREAK;
+      if (packet_access(c, p, addr, is_store) && watch_hit(c, addr, is_store)) return HALT_WATCH;
+      return -1;
+    endfunction
+
+    // a halt that is due is taken before anything else the context does
+    function void debug_settle(int c);
+      int cause = halt_due(c);
+      if (cause < 0) return;
+      state[c] = ST_HALT;
+      halt_cause[c] = 6'(1 << cause);
+      halt_unseen[c] = 1;
+      stepping[c] = 0;
+    endfunction
+
+    // DBG_DATA and DBG_MEM_DATA answer APB only, a core load of them faults
+    function bit apb_only(bit [15:0] offset);
+      bit [15:0] w = {offset[15:2], 2'b00};
+      return (w >= 16'h2000 && w < 16'h2400 && w[7:0] == 8'h14) || w == 16'h2444;
+    endfunction
+
+    function bit is_halted(int c);
+      debug_settle(c);
+      return state[c] == ST_HALT;
+    endfunction
+
+    // checks on every retire event of a context, ahead of its execution
+    function string debug_retire(int c, bit [31:0] packet);
+      string err = "";
+      debug_settle(c);
+      if (state[c] == ST_HALT)
+        err = {err, $sformatf(" context %0d retired a packet while halted (cause %02x%s);", c, halt_cause[c],
+                              halt_unseen[c] ? ", a halt the program made due" : "")};
+      bp_skip[c] = 0;
+      err = {err, debug_event(c)};
+      return err;
+    endfunction
+
+    // an interrupt due at the same boundary as a breakpoint, watchpoint or ebreak halt is taken first
+    function string debug_irq(int c);
+      string err = "";
+      if (state[c] == ST_HALT && halt_unseen[c] && halt_cause[c] != 6'(1 << HALT_STEP)) state[c] = ST_RUN;
+      if (stepping[c] && step_events[c] != 0) err = {err, " interrupt entry after the stepped packet;"};
+      if (stepping[c] && !dbg_cfg[c][1]) err = {err, " interrupt taken during a step without DBG_CFG.STEPIE;"};
+      if (bp_skip[c] == 1) bp_skip[c] = 2;
+      return {err, debug_event(c)};
+    endfunction
+
+    function string debug_event(int c);
+      string err = "";
+      if (stepping[c]) step_events[c]++;
+      if (halt_request[c] && ++halt_drained[c] > HALT_DRAIN_PACKETS)
+        err = {err, $sformatf(" %0d packets retired after the halt request;", halt_drained[c])};
+      return err;
+    endfunction
+
+    function void request_halt(int c);
+      debug_settle(c);
+      if (state[c] == ST_FREE) begin
+        tid_known[c] = 0;
+        state[c] = ST_HALT;
+        halt_cause[c] = 6'(1 << HALT_REQUEST);
+        return;
+      end
+      if (state[c] == ST_HALT) return;
+      halt_request[c] = 1;
+      halt_drained[c] = 0;
+    endfunction
+
+    // a resume of a context that the model still sees running ends a halt that
+    // nobody observed, as when a program halts and resumes another context
+    function void request_resume(int c);
+      debug_settle(c);
+      if (state[c] == ST_HALT) begin
+        state[c] = ST_RUN;
+        bp_skip[c] = 1;
+        halt_unseen[c] = 0;
+        debug_settle(c);
+      end else if (state[c] == ST_RUN && halt_request[c]) begin
+        halt_request[c] = 0;
+        bp_skip[c] = 2;
+      end
+    endfunction
+
+    function void request_step(int c);
+      debug_settle(c);
+      if (state[c] != ST_HALT) return;
+      state[c] = ST_RUN;
+      stepping[c] = 1;
+      step_events[c] = 0;
+      bp_skip[c] = 1;
+      halt_unseen[c] = 0;
+      debug_settle(c);
+    endfunction
+
+    // the testbench saw the context halted with this cause and pc
+    function string halt_seen(int c, bit [31:0] cause, bit [31:0] seen_pc);
+      string err = "";
+      bit [31:0] addr;
+      bit is_store;
+      debug_settle(c);
+      if (seen_pc != pc[c] && state[c] != ST_HALT) void'(skip_empty(c, seen_pc));
+      if (seen_pc != pc[c]) err = {err, $sformatf(" DBG_PC %08x, model pc %08x;", seen_pc, pc[c])};
+      if (cause[31:6] != 0 || $countones(cause[5:0]) != 1) begin
+        err = {err, $sformatf(" DBG_CAUSE %08x is not one cause;", cause)};
+      end else if (state[c] == ST_HALT) begin
+        if (cause[5:0] != halt_cause[c] && !(cause[HALT_REQUEST] && halt_request[c]))
+          err = {err, $sformatf(" DBG_CAUSE %02x, model %02x;", cause[5:0], halt_cause[c])};
+      end else if (cause[HALT_REQUEST]) begin
+        if (!halt_request[c]) err = {err, " halted on request with no request pending;"};
+      end else if (bp_skip[c] == 2 && cause[HALT_BREAK] && break_hit(c, pc[c])) begin
+      end else if (bp_skip[c] == 2 && cause[HALT_WATCH] && packet_access(c, pc[c], addr, is_store) &&
+                   watch_hit(c, addr, is_store)) begin
+      end else begin
+        err = {err, $sformatf(" halt with cause %02x at %08x, which the model does not find due;", cause[5:0], pc[c])};
+      end
+      state[c] = ST_HALT;
+      halt_cause[c] = cause[5:0];
+      halt_unseen[c] = 0;
+      halt_request[c] = 0;
+      stepping[c] = 0;
+      halts[c]++;
+      return err;
+    endfunction
+
+    // items of DBG_SEL: registers, accumulator halves and csrs
+    function bit dbg_item_exists(bit [15:0] sel);
+      if (sel < 16'h0028) return 1;
+      if (sel >= 16'h1000 && sel < 16'h2000) return csr_exists(sel[11:0]);
+      return 0;
+    endfunction
+
+    function bit [31:0] dbg_item_read(int c, bit [15:0] sel, output bit free);
+      free = 0;
+      if (sel < 16'h0020) return (sel == 0) ? 32'h0 : x[c][sel[4:0]];
+      if (sel < 16'h0028) return sel[0] ? {24'd0, acc[c][sel[2:1]][39:32]} : acc[c][sel[2:1]][31:0];
+      return csr_read(c, sel[11:0], free);
+    endfunction
+
+    function void dbg_item_write(int c, bit [15:0] sel, bit [31:0] value);
+      if (sel < 16'h0020) begin
+        if (sel != 0) x[c][sel[4:0]] = value;
+      end else if (sel < 16'h0028) begin
+        if (sel[0]) acc[c][sel[2:1]][39:32] = value[7:0];
+        else acc[c][sel[2:1]][31:0] = value;
+      end else if (!csr_read_only(sel[11:0])) csr_write(c, sel[11:0], value);
+    endfunction
+
+    function void debug_reg_write(bit [15:0] w, bit [31:0] data, bit [3:0] strb);
+      int c = int'(w[9:8]);
+      if (w >= 16'h2000 && w < 16'h2400) begin
+        case (w[7:0])
+          8'h10: dbg_sel[c] = 16'(strobe_merge({16'd0, dbg_sel[c]}, data, strb));
+          8'h18: dbg_cfg[c] = 2'(strobe_merge({30'd0, dbg_cfg[c]}, data, strb));
+          default: ;
+        endcase
+      end else if (w >= 16'h2400 && w < 16'h2420) begin
+        if (w[2]) bp_mask[w[4:3]] = 4'(strobe_merge({28'd0, bp_mask[w[4:3]]}, data, strb));
+        else bp_addr[w[4:3]] = strobe_merge(bp_addr[w[4:3]], data, strb) & 32'hFFFF_FFF0;
+      end else if (w >= 16'h2420 && w < 16'h2430) begin
+        if (w[2]) wp_ctrl[w[3]] = strobe_merge(wp_ctrl[w[3]], data, strb) & 32'h0000_030F;
+        else wp_addr[w[3]] = strobe_merge(wp_addr[w[3]], data, strb) & 32'hFFFF_FFFC;
+      end else if (w == 16'h2440) dbg_mem_addr = strobe_merge(dbg_mem_addr, data, strb) & 32'hFFFF_FFFC;
+    endfunction
+
+    function bit [31:0] debug_reg_value(bit [15:0] w);
+      int c = int'(w[9:8]);
+      if (w >= 16'h2000 && w < 16'h2400) begin
+        case (w[7:0])
+          8'h10: return {16'd0, dbg_sel[c]};
+          8'h18: return {30'd0, dbg_cfg[c]};
+          default: return 0;
+        endcase
+      end
+      if (w >= 16'h2400 && w < 16'h2420) return w[2] ? {28'd0, bp_mask[w[4:3]]} : bp_addr[w[4:3]];
+      if (w >= 16'h2420 && w < 16'h2430) return w[2] ? wp_ctrl[w[3]] : wp_addr[w[3]];
+      if (w == 16'h2440) return dbg_mem_addr;
+      return 0;
+    endfunction
+
+    // debug memory words: tcm words go through the dma path, the rest over axi
+    function bit debug_mem_bus(bit [31:0] addr);
+      return addr >= DEV_BASE;
+    endfunction
+
+    function bit debug_mem_error(bit [31:0] addr);
+      region_e kind = region_of(addr);
+      if (kind == REGION_ITCM || kind == REGION_DTCM) return 0;
+      if (addr >= DEV_BASE) return dev_resp(addr) != 0;
+      return 1;
     endfunction
 
   endclass

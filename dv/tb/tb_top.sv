@@ -17,6 +17,10 @@ module tb_top;
   import dkd_asm_pkg::csrrsi;
   import dkd_asm_pkg::mret;
   import dkd_asm_pkg::rel;
+  import dkd_asm_pkg::mul;
+  import dkd_asm_pkg::beq;
+  import dkd_asm_pkg::csrrs;
+  import dkd_asm_pkg::ebreak;
 
   localparam bit [31:0] OP_NOP = 32'h0000_0013;
   localparam bit [15:0] SYS_DBG = 16'h2000;
@@ -390,15 +394,111 @@ module tb_top;
     end
   end
 
+  // read ids outstanding at once on the master port
+  int reads_open[8];
+  int read_ids_peak = 0;
+  int min_read_ids = 0;
+
+  always @(posedge clk) begin
+    int open_ids;
+    if (!rst_n) foreach (reads_open[i]) reads_open[i] = 0;
+    else begin
+      if (m_axi_arvalid && m_axi_arready) reads_open[m_axi_arid]++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_open[m_axi_rid]--;
+      open_ids = 0;
+      foreach (reads_open[i]) if (reads_open[i] > 0) open_ids++;
+      if (open_ids > read_ids_peak) read_ids_peak = open_ids;
+    end
+  end
+
+  // every device write to one flag address must come after the response of
+  // one more d-cache write-back (write ids 4 to 7)
+  bit [31:0] fence_flag = 0;
+  int writeback_answers = 0;
+  int flag_writes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writeback_answers <= 0;
+      flag_writes <= 0;
+    end else if (fence_flag != 0) begin
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid >= 3'd4) writeback_answers <= writeback_answers + 1;
+      if (m_axi_awvalid && m_axi_awready && m_axi_awaddr == fence_flag) begin
+        flag_writes <= flag_writes + 1;
+        if (writeback_answers < flag_writes + 1 && dkd_tb_pkg::checking)
+          dkd_tb_pkg::fail($sformatf("device flag write %0d sent with %0d write-backs answered", flag_writes + 1,
+                                     writeback_answers));
+      end
+    end
+  end
+
+  // Every apb transfer goes through this one process, because the simulator
+  // expands a task at each of its call sites and the host's transfer at every
+  // call made the testbench slow to compile.
+  typedef struct packed {
+    bit write;
+    bit [15:0] addr;
+    bit [31:0] wdata;
+    bit [3:0] strb;
+  } apb_request_t;
+
+  typedef struct packed {
+    bit [31:0] rdata;
+    bit slverr;
+    bit ok;
+  } apb_response_t;
+
+  mailbox #(apb_request_t) apb_requests = new();
+  mailbox #(apb_response_t) apb_responses = new();
+  semaphore apb_turn = new(1);
+
+  initial begin
+    apb_request_t request;
+    apb_response_t response;
+    forever begin
+      apb_requests.get(request);
+      u_apb.transfer(request.write, request.addr, request.wdata, request.strb, response.rdata, response.slverr,
+                     response.ok);
+      apb_responses.put(response);
+    end
+  end
+
+  task automatic apb_call(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
+                          output bit slverr, output bit ok);
+    apb_request_t request;
+    apb_response_t response;
+    request.write = write;
+    request.addr = addr;
+    request.wdata = wdata;
+    request.strb = strb;
+    apb_turn.get(1);
+    apb_requests.put(request);
+    apb_responses.get(response);
+    apb_turn.put(1);
+    rdata = response.rdata;
+    slverr = response.slverr;
+    ok = response.ok;
+  endtask
+
   // system registers over apb, mirrored into the model
   task automatic apb_write(bit [15:0] offset, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit expect_error = !(sys_offset_mapped(offset) && sys_offset_writable(offset));
-    u_apb.write(offset, data, strb, expect_error);
+    bit [31:0] rdata;
+    bit slverr;
+    bit ok;
+    apb_call(1'b1, offset, data, strb, rdata, slverr, ok);
+    if (ok && slverr != expect_error)
+      dkd_tb_pkg::fail($sformatf("apb write of %04x: pslverr %0d, expected %0d", offset, slverr, expect_error));
     if (!expect_error) iss.sys_write(offset, data, strb);
   endtask
 
   task automatic apb_read(bit [15:0] offset, output bit [31:0] data);
-    u_apb.read(offset, data, !sys_offset_mapped(offset));
+    bit expect_error = !sys_offset_mapped(offset);
+    bit slverr;
+    bit ok;
+    apb_call(1'b0, offset, 32'h0, 4'h0, data, slverr, ok);
+    if (ok && slverr != expect_error)
+      dkd_tb_pkg::fail($sformatf("apb read of %04x: pslverr %0d, expected %0d", offset, slverr, expect_error));
   endtask
 
   task automatic apb_expect(bit [15:0] offset, bit [31:0] mask, bit [31:0] expected);
@@ -572,8 +672,8 @@ module tb_top;
     bit [31:0] tcm_words[bit [31:0]];
     foreach (words[addr]) begin
       iss.write_word(addr, words[addr]);
-      if (addr >= CACHE_BASE) for (int b = 0; b < 4; b++) u_mem.mem[addr+b] = words[addr][8*b+:8];
-      else tcm_words[addr] = words[addr];
+      if (region_of(addr) != REGION_CACHE) tcm_words[addr] = words[addr];
+      else for (int b = 0; b < 4; b++) u_mem.mem[{addr[31:2], 2'b00}+b] = words[addr][8*b+:8];
     end
     if (tcm_words.size() != 0) dma_write_words(tcm_words);
   endtask
@@ -617,21 +717,13 @@ module tb_top;
   // one-packet loops at the end of a program keep an i-tcm bank busy, and dma
   // into that bank waits for a free cycle, so every context is halted first
   task automatic halt_all();
-    bit [31:0] status;
     bit running[NCTX];
     phase = "halting";
     for (int c = 0; c < NCTX; c++) begin
-      running[c] = (iss.state[c] == ST_RUN || iss.state[c] == ST_WFI || iss.state[c] == ST_JOIN);
+      running[c] = !iss.is_halted(c) && iss.state[c] != ST_FREE;
       if (running[c]) apb_write(SYS_DBG + 16'(256 * c), 32'h1);
     end
-    for (int c = 0; c < NCTX; c++) begin
-      if (!running[c]) continue;
-      for (int i = 0; i < 200; i++) begin
-        apb_read(SYS_DBG + 16'(256 * c) + 16'h4, status);
-        if (status[0]) break;
-      end
-      if (!status[0]) dkd_tb_pkg::fail($sformatf("context %0d did not halt, DBG_STATUS %08x", c, status));
-    end
+    for (int c = 0; c < NCTX; c++) if (running[c] || iss.halt_unseen[c]) dbg_wait_halted(c, 200);
   endtask
 
   // one-word dma writes asked for by the program through the testbench registers
@@ -673,6 +765,7 @@ module tb_top;
     dev_store_t head;
     while (u_mem.write_log.size() != 0) begin
       beat = u_mem.write_log.pop_front();
+      if (beat.id >= 4) continue;
       lanes = beat.data >> (8 * beat.addr[3:0]);
       mask = (beat.size == 0) ? 32'hFF : (beat.size == 1) ? 32'hFFFF : 32'hFFFF_FFFF;
       value = lanes[31:0] & mask;
@@ -768,6 +861,17 @@ module tb_top;
     if (fills != 0 || two_fills_expected) begin
       $display("i-cache fills %0d, cycles with both fill ids outstanding %0d", fills, two_fill_cycles);
       if (two_fills_expected && two_fill_cycles == 0) dkd_tb_pkg::fail("no cycle with two i-cache fills outstanding");
+    end
+    if (fence_flag != 0) begin
+      $display("fence: %0d device flag writes, each after a held write-back response, %0d write-backs answered",
+               flag_writes, writeback_answers);
+      if (flag_writes == 0) dkd_tb_pkg::fail("no device flag write seen");
+    end
+    if (min_read_ids > 0) begin
+      $display("read ids outstanding at once: at most %0d (required %0d)", read_ids_peak, min_read_ids);
+      if (read_ids_peak < min_read_ids)
+        dkd_tb_pkg::fail($sformatf("at most %0d read ids were outstanding at once, %0d required", read_ids_peak,
+                                   min_read_ids));
     end
     if (u_dma.errors + u_apb.errors + u_irq.errors != 0)
       dkd_tb_pkg::fail($sformatf("bus models reported %0d errors", u_dma.errors + u_apb.errors + u_irq.errors));
@@ -934,6 +1038,7 @@ module tb_top;
     dkd_tb_pkg::checking = 0;
     u_mem.clear_memory();
     iss.forget_dtcm();
+    iss.cmem.delete();
     reset_halted(8);
     u_mem.configure(dkd_tb_pkg::seed + 17, 50, 60, 1, 32, 12);
     load_image(image_path);
@@ -944,7 +1049,14 @@ module tb_top;
     dkd_tb_pkg::record_base = dkd_tb_pkg::cycle;
     dkd_tb_pkg::record_on = 1;
     start_secondaries();
+    if ($test$plusargs("debug_traffic")) begin
+      debug_traffic_on = 1;
+      fork
+        debug_traffic();
+      join_none
+    end
     wait_end();
+    stop_debug_traffic();
     halt_all();
     stop_traffic();
     final_checks();
@@ -962,6 +1074,13 @@ module tb_top;
     if (alone_cycles.size() != dkd_tb_pkg::record_cycles.size()) differ++;
     $display("timing isolation: %0d primary packets compared between a run alone and a run with %0d secondaries, %0d retire cycles differ, %0d dma bursts, %0d device reads, %0d device writes (requirement: 0 differ)",
              compared, start_ctx.sum() with (int'(item)), differ, traffic_bursts, u_mem.reads_accepted, u_mem.writes_done);
+    if ($test$plusargs("debug_traffic") || iss.mpu_present) begin
+      $display("timing isolation: secondaries halted %0d times and stepped %0d times over %0d debug accesses, %0d mpu faults on the secondaries",
+               debug_halts, debug_steps, debug_accesses, iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3]);
+      if ($test$plusargs("debug_traffic") && debug_steps == 0) dkd_tb_pkg::fail("timing isolation: no debug step");
+      if (iss.mpu_present && iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3] == 0)
+        dkd_tb_pkg::fail("timing isolation: no mpu fault on a secondary");
+    end
     if (start_ctx.sum() with (int'(item)) == 0) dkd_tb_pkg::fail("timing isolation: no secondary started");
     if (compared == 0) dkd_tb_pkg::fail("timing isolation: no primary packet retired");
     if (differ != 0) dkd_tb_pkg::fail({"timing isolation: ", first});
@@ -1128,6 +1247,7 @@ module tb_top;
     // first cycle after reset on the dma and apb ports
     u_mem.clear_memory();
     iss.forget_dtcm();
+    iss.cmem.delete();
     iss.reset(1'b0, boot_addr);
     dkd_tb_pkg::drains.delete();
     rst_n <= 1'b1;
@@ -1520,6 +1640,7 @@ module tb_top;
 
     u_mem.clear_memory();
     iss.forget_dtcm();
+    iss.cmem.delete();
     reset_halted(8);
     load_image(image_path);
     dkd_tb_pkg::checking = 1;
@@ -1560,6 +1681,8 @@ module tb_top;
                                    worst[k], PROGRESS_LIMIT));
     end
   endtask
+
+  `include "tb_debug.svh"
 
   initial begin
     string text;
@@ -1626,7 +1749,18 @@ module tb_top;
     if (irq_path != "") u_irq.load(irq_path);
     if (retire_prefix != "") dkd_tb_pkg::open_logs(retire_prefix);
 
+    if ($test$plusargs("mpu")) iss.mpu_present = 1;
+    if ($test$plusargs("dcache")) iss.dcache_present = 1;
+    if ($value$plusargs("min_read_ids=%d", value)) min_read_ids = value;
+    if ($value$plusargs("fence_flag=%h", value)) fence_flag = value;
+
     if (dkd_tb_pkg::test_name == "irq_latency") test_irq_latency();
+    else if (dkd_tb_pkg::test_name == "debug_halt") test_debug_halt();
+    else if (dkd_tb_pkg::test_name == "debug_break") test_debug_break();
+    else if (dkd_tb_pkg::test_name == "debug_watch") test_debug_watch();
+    else if (dkd_tb_pkg::test_name == "debug_mem") test_debug_mem();
+    else if (dkd_tb_pkg::test_name == "debug_step_irq") test_debug_step_irq();
+    else if (dkd_tb_pkg::test_name == "debug_reset") test_debug_reset();
     else if (dkd_tb_pkg::test_name.substr(0, 8) == "isolation") test_isolation();
     else if (dkd_tb_pkg::test_name == "reset_traffic") test_reset_traffic();
     else if (dkd_tb_pkg::test_name == "dma") test_dma();
