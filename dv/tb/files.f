@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/model/dkd_asm_pkg.sv
 dv/model/dkd_model_pkg.sv
 dv/bfm/dkd_bfm_pkg.sv
@@ -10,6 +11,7 @@ dv/assert/axi_master_chk.sv
 dv/assert/axi_slave_chk.sv
 dv/assert/apb_slave_chk.sv
 dv/assert/dkd_top_chk.sv
+dv/assert/dkd_sched_chk.sv
 dv/assert/dkd_dcache_chk.sv
 dv/assert/dkd_merge_wait_chk.sv
 dv/assert/dkd_icache_chk.sv

@@ -147,9 +147,11 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- A thread that an exit starts from the ready queue in the freed context can
-  stop retiring after a few packets, so `thread_queue`, `review_r6` and
-  `review_r7` hang and are known issues.
+- In `thread_queue`, `review_r6` and `review_r7` the primary polls in a loop
+  whose every packet has a slot-3 operation. Slot 3 is then never free, the
+  secondaries' loads, branches and thread operations never issue, and the
+  programs time out. The design allows this, so the programs are known issues
+  until their loops leave slot 3 free.
 - The specification does not say which thread identifier a context started
   over APB holds. The model leaves such a context out of identifier
   allocation and accepts any value of its `tid` CSR. The directed thread tests
@@ -159,6 +161,11 @@ found by a test, a proof or by reading.
   in the last 32 cycles, and puts a context to sleep in a join one packet
   early, so an entry that comes a few cycles too early or too late is not
   flagged.
+- The corner case of an exit while a joiner sleeps and the ready queue is full,
+  and a join on a halted thread, are covered only by the scheduler's unit
+  testbench.
+- A thread started in a freed context inherits that context's LR.W
+  reservation, so an SC.W without an LR.W of its own can succeed.
 - The D-cache serves one store or SC.W at a time, from its read to its write,
   so drains into the D-cache run at one per three cycles at best.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
@@ -200,6 +207,24 @@ found by a test, a proof or by reading.
   breakpoints, watchpoints, EBREAK halts and register access have no passing
   top-level test, and the corner case of an interrupt during a packet step is
   not covered.
+- The tests of the MPU (`mpu_user`, `randuser_1`, `randuser_2`, `isolation_mpu`),
+  of debug (`debug_halt`, `debug_break`, `debug_watch`, `debug_mem`,
+  `debug_step_irq`, `debug_reset`, `isolation_debug`) and of cacheable data
+  (`randcache_1`, `randcache_2`, `isolation_cache`, `target_irq_sec_miss`,
+  `target_irq_pri_miss`) wait for those units and are listed as known
+  failures until they pass.
+- The model accepts a requested halt after at most six more retired packets,
+  a bound that the specification does not state. A halt that a program
+  requests through the system registers and releases again is not checked at
+  its boundary, because the testbench never sees it.
+- Debug reads of TCM words are compared with the model only where the tests
+  read data of a halted context.
+- The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
+  result depends on whether the line was evicted first.
+- The D-cache has no unit testbench of its own yet, so MSHR-full, same-line
+  misses, an eviction racing a refill of its line and bus errors on refills and
+  write-backs are covered only as far as the top-level random programs reach
+  them.
 - Breakpoints are compared with the head packet in MG, so the compare sits on
   the primary's issue path. Its depth is that of the register hazard check, but
   no synthesis run has timed it.
