@@ -41,6 +41,8 @@ module dkd_model_run;
     int asleep[NCTX] = '{default: 0};
 
     iss = new();
+    iss.mpu_present = 1;
+    iss.dcache_present = 1;
     iss.standalone = 1;
     iss.add_err_window(32'h7FFF_E000, 32'h7FFF_EFFF, 2'b10);
     iss.add_err_window(32'h7FFF_D000, 32'h7FFF_DFFF, 2'b11);
@@ -50,8 +52,6 @@ module dkd_model_run;
     void'($value$plusargs("retire_log=%s", prefix));
     load_image(image);
     iss.reset(1'b1, boot);
-    if ($test$plusargs("mpu")) iss.mpu_present = 1;
-    if ($test$plusargs("dcache")) iss.dcache_present = 1;
     for (int c = 1; c < NCTX; c++)
       if ($value$plusargs($sformatf("start%0d=%%h", c), value)) begin
         iss.set_pc(c, value);

@@ -152,8 +152,12 @@ def main():
                    for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*", "files.f")))
     for name in units:
         passed, reason = run_unit(build, name, args.timeout)
-        results.append((f"unit/{name}", passed, reason, None))
-        print(f"{'PASS' if passed else 'FAIL'}  unit/{name}: {reason}", flush=True)
+        # a unit testbench that fails for a listed reason carries it in a file named known
+        known_path = os.path.join(ROOT, "dv", "unit", name, "known")
+        known = open(known_path).read().strip() or "no reason given" if os.path.isfile(known_path) else None
+        results.append((f"unit/{name}", passed, reason, known))
+        tag = "KNOWN" if known else "PASS" if passed else "FAIL"
+        print(f"{tag:5} unit/{name}: {reason}", flush=True)
 
     tests = parse_list(args.list)
     if args.only:

@@ -1074,11 +1074,11 @@ module tb_top;
     if (alone_cycles.size() != dkd_tb_pkg::record_cycles.size()) differ++;
     $display("timing isolation: %0d primary packets compared between a run alone and a run with %0d secondaries, %0d retire cycles differ, %0d dma bursts, %0d device reads, %0d device writes (requirement: 0 differ)",
              compared, start_ctx.sum() with (int'(item)), differ, traffic_bursts, u_mem.reads_accepted, u_mem.writes_done);
-    if ($test$plusargs("debug_traffic") || iss.mpu_present) begin
+    if ($test$plusargs("debug_traffic") || $test$plusargs("mpu_faults")) begin
       $display("timing isolation: secondaries halted %0d times and stepped %0d times over %0d debug accesses, %0d mpu faults on the secondaries",
                debug_halts, debug_steps, debug_accesses, iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3]);
       if ($test$plusargs("debug_traffic") && debug_steps == 0) dkd_tb_pkg::fail("timing isolation: no debug step");
-      if (iss.mpu_present && iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3] == 0)
+      if ($test$plusargs("mpu_faults") && iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3] == 0)
         dkd_tb_pkg::fail("timing isolation: no mpu fault on a secondary");
     end
     if (start_ctx.sum() with (int'(item)) == 0) dkd_tb_pkg::fail("timing isolation: no secondary started");
@@ -1689,6 +1689,8 @@ module tb_top;
     int value;
     int number;
     iss = new();
+    iss.mpu_present = 1;
+    iss.dcache_present = 1;
     iss.drain_on_commit = 0;
     dkd_tb_pkg::iss = iss;
     foreach (start_ctx[c]) begin
@@ -1749,8 +1751,6 @@ module tb_top;
     if (irq_path != "") u_irq.load(irq_path);
     if (retire_prefix != "") dkd_tb_pkg::open_logs(retire_prefix);
 
-    if ($test$plusargs("mpu")) iss.mpu_present = 1;
-    if ($test$plusargs("dcache")) iss.dcache_present = 1;
     if ($value$plusargs("min_read_ids=%d", value)) min_read_ids = value;
     if ($value$plusargs("fence_flag=%h", value)) fence_flag = value;
 

@@ -27,7 +27,8 @@ test_main:
 collect:
   pkt "lui tp, %hi(DKD_POLLS)", "addi t5, x0, 0x7E0"
 wait_worker:
-  pkt "addi tp, tp, -1", nop, nop, "lw t1, 8(s3)"
+  pkt "addi tp, tp, -1"
+  pkt nop, nop, nop, "lw t1, 8(s3)"
   pkt nop, nop, nop, "beq tp, x0, collect_fail"
   pkt nop, nop, nop, "beq t1, x0, wait_worker"
 

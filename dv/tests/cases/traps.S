@@ -56,10 +56,9 @@ store_misaligned_h:
   pkt nop, nop, nop, "lw a3, 0(s0)"
   check_reg a3, s1
 
-# load access faults: i-tcm, unmapped, cacheable and a bus error
+# load access faults: i-tcm, unmapped and a bus error
   li32 s2, 0x00000100
   li32 s3, 0x00050000
-  li32 s4, 0x80000000
   li32 s5, DKD_TB_ERR_BASE
   li32 s6, 0x00001001
 load_fault_itcm:
@@ -68,9 +67,6 @@ load_fault_itcm:
 load_fault_unmapped:
   pkt nop, nop, nop, "lbu a3, 3(s3)"
   expect_trap CAUSE_LOAD_FAULT, load_fault_unmapped, 0x00050003
-load_fault_cacheable:
-  pkt nop, nop, nop, "lw a3, 0(s4)"
-  expect_trap CAUSE_LOAD_FAULT, load_fault_cacheable, 0x80000000
 load_bus_error:
   pkt "addi a0, x0, 5", nop, nop, "lw a3, 0(s5)"
   expect_trap CAUSE_LOAD_FAULT, load_bus_error, DKD_TB_ERR_BASE
@@ -88,9 +84,6 @@ store_fault_itcm:
 store_fault_unmapped:
   pkt nop, nop, nop, "sb s1, 1(s3)"
   expect_trap CAUSE_STORE_FAULT, store_fault_unmapped, 0x00050001
-store_fault_cacheable:
-  pkt nop, nop, nop, "sh s1, 2(s4)"
-  expect_trap CAUSE_STORE_FAULT, store_fault_cacheable, 0x80000002
 store_misaligned_fault:
   pkt nop, nop, nop, "sw s1, 0(s6)"
   expect_trap CAUSE_STORE_MISALIGN, store_misaligned_fault, 0x00001001

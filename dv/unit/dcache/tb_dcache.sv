@@ -1,0 +1,742 @@
+`timescale 1ns / 1ps
+
+module tb_dcache;
+
+  import dkd_bfm_pkg::next_random;
+
+  localparam int NCTX = 4;
+  localparam int LINE_BYTES = 64;
+  localparam bit [31:0] CACHE_BASE = 32'h8000_0000;
+  localparam int SET_STRIDE = 64;
+  localparam int WAY_STRIDE = 8192;
+  localparam int OPS_PER_CONTEXT = 3000;
+  localparam int WATCHDOG = 400000;
+
+  // request kinds of rq_kind, in the order of the port table
+  localparam bit [2:0] RQ_LOAD = 3'd0;
+  localparam bit [2:0] RQ_SC = 3'd1;
+  localparam bit [2:0] RQ_CLEAN = 3'd2;
+  localparam bit [2:0] RQ_INVAL = 3'd3;
+  localparam bit [2:0] RQ_FLUSH = 3'd4;
+  localparam bit [2:0] RQ_CLEANALL = 3'd5;
+  localparam bit [2:0] RQ_INVALALL = 3'd6;
+  localparam bit [2:0] RQ_FLUSHALL = 3'd7;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1.25 clk = ~clk;
+
+  logic                 lk_valid;
+  logic [          1:0] lk_ctx;
+  logic [         31:0] lk_addr;
+  logic                 lk_gnt;
+  logic                 lk_hit;
+  logic [         31:0] lk_rdata;
+  logic [     NCTX-1:0] rq_valid;
+  logic [   NCTX*3-1:0] rq_kind;
+  logic [  NCTX*32-1:0] rq_addr;
+  logic [  NCTX*32-1:0] rq_wdata;
+  logic [     NCTX-1:0] rq_resv;
+  logic [     NCTX-1:0] rq_done;
+  logic [  NCTX*32-1:0] rq_rdata;
+  logic [     NCTX-1:0] rq_fault;
+  logic [     NCTX-1:0] sd_valid;
+  logic [  NCTX*32-1:0] sd_addr;
+  logic [  NCTX*32-1:0] sd_data;
+  logic [   NCTX*4-1:0] sd_strb;
+  logic [     NCTX-1:0] sd_done;
+  logic [     NCTX-1:0] sd_drop;
+  logic                 cw_valid;
+  logic [          1:0] cw_ctx;
+  logic [         31:0] cw_addr;
+  logic [         31:4] cw_granule;
+  logic [     NCTX-1:0] wb_busy;
+  logic                 err_valid;
+  logic [          1:0] err_ctx;
+  logic [         31:0] err_addr;
+  logic                 dc_rd_valid;
+  logic                 dc_rd_ready;
+  logic [          1:0] dc_rd_mshr;
+  logic [         31:0] dc_rd_addr;
+  logic                 line_beat_valid;
+  logic [          2:0] line_beat_id;
+  logic [          1:0] line_beat_index;
+  logic [        127:0] line_beat_data;
+  logic                 line_beat_err;
+  logic                 line_beat_last;
+  logic                 dc_wb_valid;
+  logic                 dc_wb_ready;
+  logic [          1:0] dc_wb_tag;
+  logic [         31:0] dc_wb_addr;
+  logic [        511:0] dc_wb_data;
+  logic                 dc_wb_resp_valid;
+  logic [          1:0] dc_wb_resp_tag;
+  logic                 dc_wb_resp_err;
+
+  dkd_dcache u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lk_valid(lk_valid),
+      .lk_ctx(lk_ctx),
+      .lk_addr(lk_addr[31:2]),
+      .lk_gnt(lk_gnt),
+      .lk_hit(lk_hit),
+      .lk_rdata(lk_rdata),
+      .rq_valid(rq_valid),
+      .rq_kind(rq_kind),
+      .rq_addr(rq_addr),
+      .rq_wdata(rq_wdata),
+      .rq_resv(rq_resv),
+      .rq_done(rq_done),
+      .rq_rdata(rq_rdata),
+      .rq_fault(rq_fault),
+      .sd_valid(sd_valid),
+      .sd_addr(sd_addr),
+      .sd_data(sd_data),
+      .sd_strb(sd_strb),
+      .sd_done(sd_done),
+      .sd_drop(sd_drop),
+      .cw_valid(cw_valid),
+      .cw_ctx(cw_ctx),
+      .cw_addr(cw_granule),
+      .wb_busy(wb_busy),
+      .err_valid(err_valid),
+      .err_ctx(err_ctx),
+      .err_addr(err_addr),
+      .dc_rd_valid(dc_rd_valid),
+      .dc_rd_ready(dc_rd_ready),
+      .dc_rd_mshr(dc_rd_mshr),
+      .dc_rd_addr(dc_rd_addr),
+      .line_beat_valid(line_beat_valid),
+      .line_beat_id(line_beat_id),
+      .line_beat_index(line_beat_index),
+      .line_beat_data(line_beat_data),
+      .line_beat_err(line_beat_err),
+      .line_beat_last(line_beat_last),
+      .dc_wb_valid(dc_wb_valid),
+      .dc_wb_ready(dc_wb_ready),
+      .dc_wb_tag(dc_wb_tag),
+      .dc_wb_addr(dc_wb_addr),
+      .dc_wb_data(dc_wb_data),
+      .dc_wb_resp_valid(dc_wb_resp_valid),
+      .dc_wb_resp_tag(dc_wb_resp_tag),
+      .dc_wb_resp_err(dc_wb_resp_err)
+  );
+
+  assign cw_addr = {cw_granule, 4'h0};
+
+  longint cycle = 0;
+  int errors = 0;
+  int unsigned rng = 32'h1234_5678;
+  string phase = "reset";
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR tb_dcache cycle %0d (%s): %s", cycle, phase, message);
+    if (errors >= 10) $fatal(1, "stopping after %0d errors", errors);
+  endfunction
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : next_random(rng) % limit;
+  endfunction
+
+  // inputs change just after a rising edge, outputs are sampled at the falling edge
+  task automatic tick();
+    realtime start = $realtime;
+    do @(posedge clk); while ($realtime == start);
+  endtask
+
+  task automatic sample();
+    @(negedge clk);
+  endtask
+
+  // reference: the word every context sees, with the cycle of each change, and
+  // the bus memory behind the cache. Neither is read from the design
+  bit [31:0] latest[bit [29:0]];
+  bit [31:0] bus_mem[bit [29:0]];
+  typedef struct {
+    longint cycle;
+    bit [31:0] value;
+  } change_t;
+  change_t history[bit [29:0]][$];
+
+  function automatic bit [31:0] latest_word(bit [31:0] addr);
+    return latest.exists(addr[31:2]) ? latest[addr[31:2]] : bus_word(addr);
+  endfunction
+
+  function automatic bit [31:0] bus_word(bit [31:0] addr);
+    return bus_mem.exists(addr[31:2]) ? bus_mem[addr[31:2]] : {addr[31:2], 2'b01} ^ 32'h5A5A_0000;
+  endfunction
+
+  function automatic void set_latest(bit [31:0] addr, bit [31:0] value);
+    change_t change;
+    latest[addr[31:2]] = value;
+    change.cycle = cycle;
+    change.value = value;
+    history[addr[31:2]].push_back(change);
+    if (history[addr[31:2]].size() > 64) void'(history[addr[31:2]].pop_front());
+  endfunction
+
+  // a word read between start and now may hold its value at start or any value written since
+  function automatic bit load_ok(bit [31:0] addr, longint start, bit [31:0] seen, output bit [31:0] expected);
+    bit [31:0] at_start = bus_word(addr);
+    bit found_start = 0;
+    expected = latest_word(addr);
+    if (seen == expected) return 1;
+    if (!history.exists(addr[31:2])) return 0;
+    foreach (history[addr[31:2]][i]) begin
+      if (history[addr[31:2]][i].cycle <= start) begin
+        at_start = history[addr[31:2]][i].value;
+        found_start = 1;
+      end else if (history[addr[31:2]][i].value == seen) return 1;
+    end
+    return found_start && seen == at_start;
+  endfunction
+
+  // lines of the test: a few sets, more tags than ways, and lines whose refill
+  // or write-back the bus answers with an error
+  localparam int SETS_USED = 3;
+  localparam int TAGS_USED = 9;
+  bit refill_error_line[bit [25:0]];
+  bit writeback_error_line[bit [25:0]];
+
+  function automatic bit [31:0] pick_line();
+    int set = random_below(SETS_USED) * 37;
+    int tag = random_below(TAGS_USED);
+    return CACHE_BASE + WAY_STRIDE * tag + SET_STRIDE * set;
+  endfunction
+
+  function automatic bit [31:0] pick_word(bit [31:0] line);
+    return line + 4 * random_below(16);
+  endfunction
+
+  // bus side: refill reads and write-backs with backpressure, latency and responses out of order
+  typedef struct {
+    longint ready_at;
+    bit [2:0] id;
+    bit [1:0] index;
+    bit [127:0] data;
+    bit err;
+  } beat_t;
+
+  beat_t beats[$];
+  bit [31:0] mshr_line[4];
+  bit mshr_busy[4];
+  bit [31:0] wb_line[4];
+  bit wb_busy_tag[4];
+  bit [511:0] wb_data[4];
+  longint wb_ready_at[4];
+  int wb_unanswered[bit [25:0]];
+  int rd_ready_pct = 70;
+  int wb_ready_pct = 60;
+  int latency_max = 30;
+  int refills = 0;
+  int writebacks = 0;
+  int refill_errors = 0;
+  int writeback_errors = 0;
+  int max_mshrs = 0;
+
+  always @(posedge clk) begin
+    bit [511:0] line;
+    bit [25:0] index;
+    int busy;
+    int pick;
+    if (!rst_n) begin
+      dc_rd_ready <= 0;
+      dc_wb_ready <= 0;
+      line_beat_valid <= 0;
+      dc_wb_resp_valid <= 0;
+      beats.delete();
+      foreach (mshr_busy[m]) mshr_busy[m] = 0;
+      foreach (wb_busy_tag[t]) wb_busy_tag[t] = 0;
+      wb_unanswered.delete();
+    end else begin
+      // refill read requests
+      if (dc_rd_valid && dc_rd_ready) begin
+        index = dc_rd_addr[31:6];
+        if (dc_rd_addr[5:0] != 0) fail($sformatf("refill read of %08x is not line aligned", dc_rd_addr));
+        if (mshr_busy[dc_rd_mshr]) fail($sformatf("refill read on id %0d, which has a read outstanding", dc_rd_mshr));
+        if (wb_unanswered.exists(index) && wb_unanswered[index] != 0)
+          fail($sformatf("refill read of %08x while its write-back is unanswered", dc_rd_addr));
+        for (int m = 0; m < 4; m++)
+          if (mshr_busy[m] && mshr_line[m] == dc_rd_addr) fail($sformatf("two refills of %08x outstanding", dc_rd_addr));
+        mshr_busy[dc_rd_mshr] = 1;
+        mshr_line[dc_rd_mshr] = dc_rd_addr;
+        busy = 0;
+        foreach (mshr_busy[m]) busy += mshr_busy[m];
+        if (busy > max_mshrs) max_mshrs = busy;
+        for (int b = 0; b < 4; b++) begin
+          beat_t beat;
+          beat.ready_at = cycle + 2 + random_below(latency_max) + b;
+          beat.id = {1'b0, dc_rd_mshr};
+          beat.index = 2'(b);
+          for (int w = 0; w < 4; w++) beat.data[32*w+:32] = bus_word(dc_rd_addr + 16 * b + 4 * w);
+          beat.err = refill_error_line.exists(index);
+          beats.push_back(beat);
+        end
+        refills++;
+      end
+      dc_rd_ready <= (random_below(100) < rd_ready_pct);
+
+      // one beat a cycle, any id whose next beat is due
+      line_beat_valid <= 0;
+      pick = -1;
+      foreach (beats[i]) begin
+        bit earlier;
+        earlier = 0;
+        for (int j = 0; j < i; j++) if (beats[j].id == beats[i].id) earlier = 1;
+        if (!earlier && beats[i].ready_at <= cycle && (pick < 0 || random_below(2) == 0)) pick = i;
+      end
+      if (pick >= 0) begin
+        line_beat_valid <= 1;
+        line_beat_id <= beats[pick].id;
+        line_beat_index <= beats[pick].index;
+        line_beat_data <= beats[pick].data;
+        line_beat_err <= beats[pick].err;
+        line_beat_last <= (beats[pick].index == 2'd3);
+        if (beats[pick].index == 2'd3) mshr_busy[beats[pick].id[1:0]] = 0;
+        if (beats[pick].err && beats[pick].index == 2'd3) refill_errors++;
+        beats.delete(pick);
+      end
+
+      // write-backs
+      if (dc_wb_valid && dc_wb_ready) begin
+        index = dc_wb_addr[31:6];
+        if (dc_wb_addr[5:0] != 0) fail($sformatf("write-back of %08x is not line aligned", dc_wb_addr));
+        if (wb_busy_tag[dc_wb_tag]) fail($sformatf("write-back on tag %0d, which is unanswered", dc_wb_tag));
+        for (int t = 0; t < 4; t++)
+          if (wb_busy_tag[t] && wb_line[t] == dc_wb_addr)
+            fail($sformatf("second write-back of %08x before the first is answered", dc_wb_addr));
+        for (int w = 0; w < 16; w++)
+          if (dc_wb_data[32*w+:32] != latest_word(dc_wb_addr + 4 * w))
+            fail($sformatf("write-back of %08x word %0d: %08x, model %08x", dc_wb_addr, w, dc_wb_data[32*w+:32],
+                           latest_word(dc_wb_addr + 4 * w)));
+        wb_busy_tag[dc_wb_tag] = 1;
+        wb_line[dc_wb_tag] = dc_wb_addr;
+        wb_data[dc_wb_tag] = dc_wb_data;
+        wb_ready_at[dc_wb_tag] = cycle + 2 + random_below(latency_max);
+        wb_unanswered[index] = wb_unanswered.exists(index) ? wb_unanswered[index] + 1 : 1;
+        writebacks++;
+      end
+      dc_wb_ready <= (random_below(100) < wb_ready_pct);
+
+      // responses, the memory takes the data when it answers
+      dc_wb_resp_valid <= 0;
+      pick = -1;
+      for (int t = 0; t < 4; t++)
+        if (wb_busy_tag[t] && wb_ready_at[t] <= cycle && (pick < 0 || random_below(2) == 0)) pick = t;
+      if (pick >= 0) begin
+        index = wb_line[pick][31:6];
+        dc_wb_resp_valid <= 1;
+        dc_wb_resp_tag <= 2'(pick);
+        dc_wb_resp_err <= writeback_error_line.exists(index);
+        if (writeback_error_line.exists(index)) begin
+          writeback_errors++;
+          expect_error(-1, wb_line[pick]);
+        end else begin
+          for (int w = 0; w < 16; w++) bus_mem[wb_line[pick][31:2]+w] = wb_data[pick][32*w+:32];
+        end
+        wb_busy_tag[pick] = 0;
+        wb_unanswered[index]--;
+      end
+    end
+  end
+
+  // errors reported by the cache: each must match one the bus gave or a dropped drain
+  typedef struct {
+    int ctx;
+    bit [31:0] addr;
+  } error_t;
+  error_t errors_due[$];
+  int errors_seen = 0;
+
+  function automatic void expect_error(int ctx, bit [31:0] addr);
+    error_t e;
+    e.ctx = ctx;
+    e.addr = addr;
+    errors_due.push_back(e);
+  endfunction
+
+  always @(posedge clk) begin
+    bit found;
+    if (rst_n && err_valid) begin
+      found = 0;
+      foreach (errors_due[i])
+        if (errors_due[i].addr == err_addr && (errors_due[i].ctx < 0 || errors_due[i].ctx == err_ctx)) begin
+          errors_due.delete(i);
+          found = 1;
+          break;
+        end
+      if (!found) fail($sformatf("error reported for context %0d address %08x with no bus error behind it", err_ctx,
+                                 err_addr));
+      errors_seen++;
+    end
+  end
+
+  // reservations as the load/store unit keeps them
+  bit resv_valid[NCTX];
+  bit [31:0] resv_addr[NCTX];
+
+  always_comb
+    for (int c = 0; c < NCTX; c++)
+      rq_resv[c] = resv_valid[c] && resv_addr[c][31:4] == rq_addr[32*c+4+:28];
+
+  // stores written into the cache against the cw_* reports, which may lead or lag by a cycle
+  int cw_expected[NCTX];
+
+  always @(posedge clk) begin
+    if (rst_n && cw_valid) begin
+      cw_expected[cw_ctx]--;
+      if (cw_expected[cw_ctx] < -1) fail($sformatf("cache write reported for context %0d with no store done", cw_ctx));
+      for (int o = 0; o < NCTX; o++)
+        if (o != cw_ctx && resv_valid[o] && resv_addr[o][31:4] == cw_addr[31:4]) resv_valid[o] = 0;
+    end
+  end
+
+  // one lookup per cycle, shared by the contexts as the single ex1 slot
+  semaphore lookup_port = new(1);
+
+  int loads_checked = 0;
+  int lookup_hits = 0;
+  int queued_ops = 0;
+  int stores_done = 0;
+  int stores_dropped = 0;
+  int faults = 0;
+  int sc_success = 0;
+  int cmo_done = 0;
+
+  task automatic check_load(int c, bit [31:0] addr, longint start, bit [31:0] seen, bit fault);
+    bit [31:0] expected;
+    if (refill_error_line.exists(addr[31:6])) begin
+      if (!fault) fail($sformatf("ctx %0d load of %08x, whose refill fails, returned %08x without a fault", c, addr, seen));
+      faults++;
+      return;
+    end
+    if (fault) fail($sformatf("ctx %0d load of %08x faulted", c, addr));
+    else if (!load_ok(addr, start, seen, expected))
+      fail($sformatf("ctx %0d load of %08x: %08x, model %08x (started at cycle %0d)", c, addr, seen, expected, start));
+    loads_checked++;
+  endtask
+
+  // what each context waits for, for the watchdog
+  string waiting[NCTX];
+  string storing[NCTX];
+
+  // a queued operation of context c, held until done
+  task automatic queued(int c, bit [2:0] kind, bit [31:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                        output bit fault);
+    rq_valid[c] <= 1;
+    rq_kind[3*c+:3] <= kind;
+    rq_addr[32*c+:32] <= addr;
+    rq_wdata[32*c+:32] <= wdata;
+    waiting[c] = $sformatf("queued kind %0d at %08x since cycle %0d", kind, addr, cycle);
+    do sample(); while (!rq_done[c] && rst_n);
+    waiting[c] = "";
+    rdata = rq_rdata[32*c+:32];
+    fault = rq_fault[c];
+    tick();
+    rq_valid[c] <= 0;
+    queued_ops++;
+  endtask
+
+  task automatic load(int c, bit [31:0] addr, bit reserve);
+    bit [31:0] rdata;
+    bit fault;
+    bit granted = 0;
+    longint start = cycle;
+    if (!reserve && random_below(4) != 0) begin
+      lookup_port.get(1);
+      tick();
+      lk_valid <= 1;
+      lk_ctx <= 2'(c);
+      lk_addr <= addr;
+      sample();
+      granted = lk_gnt;
+      tick();
+      lk_valid <= 0;
+      lookup_port.put(1);
+      if (granted) begin
+        sample();
+        rdata = lk_rdata;
+        fault = !lk_hit;
+        tick();
+        if (!fault) begin
+          check_load(c, addr, start, rdata, 1'b0);
+          lookup_hits++;
+          return;
+        end
+      end
+    end
+    queued(c, RQ_LOAD, addr, 32'h0, rdata, fault);
+    check_load(c, addr, start, rdata, fault);
+    if (reserve && !fault) begin
+      resv_valid[c] = 1;
+      resv_addr[c] = addr;
+    end
+  endtask
+
+  task automatic store(int c, bit [31:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] merged;
+    bit dropped;
+    sd_valid[c] <= 1;
+    sd_addr[32*c+:32] <= addr;
+    sd_data[32*c+:32] <= data;
+    sd_strb[4*c+:4] <= strb;
+    storing[c] = $sformatf("store to %08x since cycle %0d", addr, cycle);
+    do sample(); while (!sd_done[c] && !sd_drop[c] && rst_n);
+    storing[c] = "";
+    dropped = sd_drop[c];
+    if (sd_done[c] && sd_drop[c]) fail($sformatf("ctx %0d store to %08x both done and dropped", c, addr));
+    tick();
+    sd_valid[c] <= 0;
+    if (!rst_n) return;
+    if (dropped) begin
+      if (!refill_error_line.exists(addr[31:6])) fail($sformatf("ctx %0d store to %08x dropped", c, addr));
+      expect_error(c, addr);
+      stores_dropped++;
+      return;
+    end
+    if (refill_error_line.exists(addr[31:6])) fail($sformatf("ctx %0d store to %08x, whose refill fails, was done", c, addr));
+    merged = latest_word(addr);
+    for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    set_latest(addr, merged);
+    cw_expected[c]++;
+    for (int o = 0; o < NCTX; o++)
+      if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
+    stores_done++;
+  endtask
+
+  task automatic store_conditional(int c, bit [31:0] addr, bit [31:0] data);
+    bit [31:0] rdata;
+    bit fault;
+    bit held = resv_valid[c] && resv_addr[c][31:4] == addr[31:4];
+    queued(c, RQ_SC, addr, data, rdata, fault);
+    if (rdata == 0) begin
+      if (!held) fail($sformatf("ctx %0d sc.w to %08x succeeded without its reservation", c, addr));
+      set_latest(addr, data);
+      cw_expected[c]++;
+      for (int o = 0; o < NCTX; o++)
+        if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
+      sc_success++;
+    end else if (rdata != 1) fail($sformatf("ctx %0d sc.w result %08x", c, rdata));
+    resv_valid[c] = 0;
+  endtask
+
+  // an invalidate drops dirty data, so the words of the line become the bus memory's
+  task automatic cache_op(int c, bit [2:0] kind, bit [31:0] addr);
+    bit [31:0] rdata;
+    bit fault;
+    queued(c, kind, addr, 32'h0, rdata, fault);
+    if (fault) fail($sformatf("ctx %0d cache operation %0d on %08x faulted", c, kind, addr));
+    if (kind == RQ_INVAL)
+      for (int w = 0; w < 16; w++) set_latest({addr[31:6], 6'd0} + 4 * w, bus_word({addr[31:6], 6'd0} + 4 * w));
+    cmo_done++;
+  endtask
+
+  // each context stores only to its own lines, so an invalidate by its owner has an exact result.
+  // loads and lr/sc go anywhere
+  function automatic bit [31:0] own_line(int c);
+    bit [31:0] line;
+    do line = pick_line(); while (((line / WAY_STRIDE) % NCTX) != c || refill_error_line.exists(line[31:6]));
+    return line;
+  endfunction
+
+  function automatic bit [31:0] error_line();
+    return CACHE_BASE + WAY_STRIDE * 20 + SET_STRIDE * 37 * random_below(SETS_USED);
+  endfunction
+
+  bit no_cmo = 0;
+
+  task automatic context_traffic(int c, int count);
+    int roll;
+    bit [31:0] addr;
+    bit [31:0] rdata;
+    bit fault;
+    for (int n = 0; n < count && rst_n; n++) begin
+      roll = random_below(100);
+      if (roll < 45) load(c, pick_word(pick_line()), 1'b0);
+      else if (roll < 75) store(c, pick_word(own_line(c)), next_random(rng), 4'(1 + random_below(15)));
+      else if (roll < 80) begin
+        addr = pick_word(own_line(c));
+        load(c, addr, 1'b1);
+        if (random_below(3) != 0) store_conditional(c, addr, next_random(rng));
+      end else if (roll < 83) load(c, pick_word(error_line()), 1'b0);
+      else if (roll < 85) store(c, pick_word(error_line()), next_random(rng), 4'hF);
+      else if (roll < 88 || no_cmo) load(c, pick_word(pick_line()), 1'b0);
+      else if (roll < 92) cache_op(c, RQ_CLEAN, own_line(c));
+      else if (roll < 95) cache_op(c, RQ_FLUSH, own_line(c));
+      else if (roll < 97) cache_op(c, RQ_INVAL, own_line(c));
+      else if (roll < 98) cache_op(c, RQ_CLEANALL, 32'h0);
+      else repeat (random_below(20)) tick();
+    end
+  endtask
+
+  // wait until nothing is outstanding on the bus
+  task automatic drain_bus();
+    int quiet = 0;
+    while (quiet < 60) begin
+      tick();
+      quiet = (beats.size() == 0 && !wb_busy_tag[0] && !wb_busy_tag[1] && !wb_busy_tag[2] && !wb_busy_tag[3] &&
+               !dc_wb_valid && !dc_rd_valid) ? quiet + 1 : 0;
+    end
+  endtask
+
+  // every line of the test read back after a flush of the whole cache
+  task automatic flush_and_compare(int c);
+    bit [31:0] rdata;
+    bit fault;
+    cache_op(c, RQ_FLUSHALL, 32'h0);
+    drain_bus();
+    foreach (latest[w]) begin
+      if (refill_error_line.exists(w[29:4]) || writeback_error_line.exists(w[29:4])) continue;
+      if (bus_word({w, 2'b00}) != latest[w])
+        fail($sformatf("after a flush of the whole cache, memory %08x: %08x, model %08x", {w, 2'b00},
+                       bus_word({w, 2'b00}), latest[w]));
+    end
+  endtask
+
+  task automatic run_round(int count);
+    fork
+      context_traffic(0, count);
+      context_traffic(1, count);
+      context_traffic(2, count);
+      context_traffic(3, count);
+    join
+  endtask
+
+  task automatic reset_dut(int cycles);
+    rst_n <= 0;
+    lk_valid <= 0;
+    rq_valid <= 0;
+    sd_valid <= 0;
+    repeat (cycles) tick();
+    rst_n <= 1;
+  endtask
+
+  initial begin
+    int seed = 1;
+    bit [31:0] rdata;
+    bit fault;
+    void'($value$plusargs("verilator+seed+%d", seed));
+    no_cmo = $test$plusargs("no_cmo");
+    rng = 32'h9E37_79B9 ^ seed;
+    lk_valid = 0;
+    rq_valid = 0;
+    sd_valid = 0;
+    rq_kind = 0;
+    rq_addr = 0;
+    rq_wdata = 0;
+    sd_addr = 0;
+    sd_data = 0;
+    sd_strb = 0;
+    foreach (resv_valid[c]) resv_valid[c] = 0;
+    foreach (cw_expected[c]) cw_expected[c] = 0;
+
+    // error lines, apart from the lines that contexts store to
+    for (int s = 0; s < SETS_USED; s++) begin
+      refill_error_line[(CACHE_BASE + WAY_STRIDE * 20 + SET_STRIDE * 37 * s) >> 6] = 1;
+    end
+    reset_dut(5);
+
+    // an access in the first cycle after reset
+    phase = "first access after reset";
+    load(0, CACHE_BASE + 32'h40, 1'b0);
+    store(1, CACHE_BASE + 32'h80, 32'hCAFE_F00D, 4'hF);
+    load(2, CACHE_BASE + 32'h80, 1'b0);
+
+    // random traffic, quiet bus
+    phase = "traffic";
+    rd_ready_pct = 100;
+    wb_ready_pct = 100;
+    latency_max = 4;
+    run_round(OPS_PER_CONTEXT / 3);
+    flush_and_compare(0);
+
+    // backpressure and long latency, responses far out of order
+    phase = "traffic under backpressure";
+    rd_ready_pct = 40;
+    wb_ready_pct = 30;
+    latency_max = 60;
+    run_round(OPS_PER_CONTEXT / 3);
+    flush_and_compare(1);
+
+    // refills that fail, and write-backs of lines that the bus refuses
+    phase = "bus errors";
+    for (int s = 0; s < SETS_USED; s++) begin
+      bit [31:0] line;
+      line = CACHE_BASE + WAY_STRIDE * 24 + SET_STRIDE * 37 * s;
+      writeback_error_line[line >> 6] = 1;
+      store(s, line + 4 * s, 32'h0BAD_0000 + s, 4'hF);
+      cache_op(s, RQ_FLUSH, line);
+    end
+    for (int c = 0; c < NCTX; c++) begin
+      load(c, CACHE_BASE + WAY_STRIDE * 20 + 4 * c, 1'b0);
+      store(c, CACHE_BASE + WAY_STRIDE * 20 + SET_STRIDE * 37 + 4 * c, 32'h1, 4'hF);
+    end
+    drain_bus();
+    for (int s = 0; s < SETS_USED; s++) begin
+      bit [31:0] line;
+      line = CACHE_BASE + WAY_STRIDE * 24 + SET_STRIDE * 37 * s;
+      for (int w = 0; w < 16; w++) set_latest(line + 4 * w, bus_word(line + 4 * w));
+    end
+    run_round(OPS_PER_CONTEXT / 6);
+
+    // reset in the middle of traffic drops every dirty line
+    phase = "reset under traffic";
+    fork
+      run_round(OPS_PER_CONTEXT);
+      begin
+        repeat (500 + random_below(500)) tick();
+        reset_dut(3);
+      end
+    join_any
+    disable fork;
+    lookup_port = new(1);
+    lk_valid <= 0;
+    rq_valid <= 0;
+    sd_valid <= 0;
+    if (!rst_n) begin
+      tick();
+      rst_n <= 1;
+    end
+    foreach (cw_expected[c]) cw_expected[c] = 0;
+    foreach (resv_valid[c]) resv_valid[c] = 0;
+    errors_due.delete();
+    latest.delete();
+    history.delete();
+    phase = "after reset under traffic";
+    load(3, CACHE_BASE + 32'h80, 1'b0);
+    run_round(OPS_PER_CONTEXT / 6);
+    drain_bus();
+    cache_op(2, RQ_INVALALL, 32'h0);
+    foreach (latest[w]) set_latest({w, 2'b00}, bus_word({w, 2'b00}));
+    run_round(OPS_PER_CONTEXT / 6);
+    flush_and_compare(3);
+
+    if (errors_due.size() != 0)
+      fail($sformatf("%0d bus errors never reported, first for %08x", errors_due.size(), errors_due[0].addr));
+    foreach (cw_expected[c])
+      if (cw_expected[c] != 0) fail($sformatf("ctx %0d: %0d stores done without a cache write report", c, cw_expected[c]));
+    $display("dcache: %0d loads checked (%0d lookup hits), %0d queued operations, %0d stores, %0d dropped, %0d sc.w written, %0d cache operations",
+             loads_checked, lookup_hits, queued_ops, stores_done, stores_dropped, sc_success, cmo_done);
+    $display("dcache: %0d refills, %0d write-backs, %0d refill errors, %0d write-back errors, %0d errors reported, at most %0d refills outstanding",
+             refills, writebacks, refill_errors, writeback_errors, errors_seen, max_mshrs);
+    if (max_mshrs < 4) fail($sformatf("at most %0d refills were outstanding, never all four", max_mshrs));
+    if (refill_errors == 0 || writeback_errors == 0) fail("no bus error was reached");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) tick();
+    $display("ERROR tb_dcache: watchdog while %s, %0d loads checked", phase, loads_checked);
+    for (int c = 0; c < NCTX; c++) $display("ctx %0d: %s %s", c, waiting[c], storing[c]);
+    $display("bus: %0d beats due, refills busy %b%b%b%b, write-backs busy %b%b%b%b", beats.size(), mshr_busy[3],
+             mshr_busy[2], mshr_busy[1], mshr_busy[0], wb_busy_tag[3], wb_busy_tag[2], wb_busy_tag[1], wb_busy_tag[0]);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
