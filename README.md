@@ -93,6 +93,7 @@ image: Verilator 5.052, slang, Yosys, `gcc-riscv64-unknown-elf` and QEMU.
 
 | Target | Work |
 | --- | --- |
+| `make coverage` | line, branch and cover-point coverage of the RTL over every test, against `dv/coverage_waivers.txt` and `dv/cover_points.txt` |
 | `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter |
 | `make model` | Murphi models of the D-TCM load/store pipeline and of the D-cache messages and port (apt package rumur) |
 | `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
@@ -147,11 +148,6 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- In `thread_queue`, `review_r6` and `review_r7` the primary polls in a loop
-  whose every packet has a slot-3 operation. Slot 3 is then never free, the
-  secondaries' loads, branches and thread operations never issue, and the
-  programs time out. The design allows this, so the programs are known issues
-  until their loops leave slot 3 free.
 - The specification does not say which thread identifier a context started
   over APB holds. The model leaves such a context out of identifier
   allocation and accepts any value of its `tid` CSR. The directed thread tests
@@ -171,11 +167,11 @@ found by a test, a proof or by reading.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
   error, or a D-cache error that meets a device write error while another
   D-cache error waits, loses its `BUSERR` bit and address.
-- The reference model faults loads and stores to the cacheable region, so the
-  D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock`,
-  `dcache_err` and the backpressure runs) fail against it at their first
-  cacheable access and are listed as known. They have run only up to that
-  access at the top level.
+- Three D-cache programs fail against the reference model and are listed as
+  known: `dcache_basic` ends with failure code 0x82, an SC.W to a cacheable
+  lock in `dcache_lock` fails where the model expects it to succeed, and a
+  packet of `dcache_err` traps after a refill error where the model expects
+  none. The causes are not found.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a write-back.
 - An error on the write-back of a victim sets the `BUSERR` bit of context 0,
@@ -207,12 +203,19 @@ found by a test, a proof or by reading.
   breakpoints, watchpoints, EBREAK halts and register access have no passing
   top-level test, and the corner case of an interrupt during a packet step is
   not covered.
-- The tests of the MPU (`mpu_user`, `randuser_1`, `randuser_2`, `isolation_mpu`),
-  of debug (`debug_halt`, `debug_break`, `debug_watch`, `debug_mem`,
-  `debug_step_irq`, `debug_reset`, `isolation_debug`) and of cacheable data
-  (`randcache_1`, `randcache_2`, `isolation_cache`, `target_irq_sec_miss`,
-  `target_irq_pri_miss`) wait for those units and are listed as known
-  failures until they pass.
+- A halt request to a running context, over APB or through a core store, is
+  never taken, and a breakpoint never halts its context, so `debug_halt`,
+  `debug_break`, `debug_watch`, `debug_step_irq`, `isolation_debug` and
+  `debug_core` fail and are listed as known. A debug memory read never
+  completes (`debug_mem`). Packet step, watchpoints, EBREAK halts and register
+  access of a halted context therefore have no passing top-level test, and the
+  corner case of an interrupt during a packet step is not covered. Halting and
+  resuming a free context and the debug registers themselves work
+  (`debug_reset`, the system register unit testbench).
+- In `target_irq_sec_miss` and `target_irq_pri_miss` the secondaries keep at
+  most two read IDs outstanding at once, where the tests require five, so
+  review case R11 is covered only by the AXI master's unit testbench, which
+  has all eight read IDs outstanding.
 - The model accepts a requested halt after at most six more retired packets,
   a bound that the specification does not state. A halt that a program
   requests through the system registers and releases again is not checked at
@@ -221,10 +224,12 @@ found by a test, a proof or by reading.
   read data of a halted context.
 - The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
   result depends on whether the line was evicted first.
-- The D-cache has no unit testbench of its own yet, so MSHR-full, same-line
-  misses, an eviction racing a refill of its line and bus errors on refills and
-  write-backs are covered only as far as the top-level random programs reach
-  them.
+- The D-cache unit testbench (`dv/unit/dcache`) stops on its watchdog with
+  every context waiting and the bus idle from about cycle 120 of seed 1, and
+  is listed as known (`dv/unit/dcache/known`). MSHR-full, same-line misses, an
+  eviction racing a refill of its line and bus errors on refills and
+  write-backs are therefore covered only as far as the top-level random
+  programs reach them.
 - Breakpoints are compared with the head packet in MG, so the compare sits on
   the primary's issue path. Its depth is that of the register hazard check, but
   no synthesis run has timed it.
@@ -274,9 +279,11 @@ found by a test, a proof or by reading.
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
 - CI runs `make lint test elab` and the mutants of the units listed in
-  `dv/mutants_enabled.txt`. Coverage and the proofs join CI once every unit of
-  the architecture runs at the top level. Until then `make formal` and
-  `make model` run outside CI.
+  `dv/mutants_enabled.txt`. Every unit now runs at the top level, but the
+  debug and D-cache tests above still fail, so `make coverage` and
+  `make formal` run outside CI until they pass. The scheduler's three mutant
+  rows are the only ones drawn in the units added in this release, and the
+  I-cache, D-cache, MPU and debug have none yet.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
