@@ -555,6 +555,13 @@ package dkd_model_pkg;
       return 1;
     endfunction
 
+    // a d-cache refill of the line fails when an error window touches it
+    function bit cache_line_err(bit [31:0] addr);
+      bit [31:0] line = {addr[31:6], 6'd0};
+      foreach (err_windows[i]) if (err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 1;
+      return 0;
+    endfunction
+
     function bit [31:0] fetch_word(bit [31:0] addr);
       if (addr < ITCM_BASE + ITCM_SIZE) return itcm[addr[15:2]];
       return cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 32'h0;
@@ -1208,7 +1215,8 @@ package dkd_model_pkg;
                   end
                 end
                 REGION_CACHE: begin
-                  if (dcache_present) value[3] = load_extend(cache_word(addr), addr[1:0], f3);
+                  if (dcache_present && !cache_line_err(addr))
+                    value[3] = load_extend(cache_word(addr), addr[1:0], f3);
                   else begin
                     trap3 = 1;
                     cause3 = EXC_LOAD_FAULT;
@@ -1283,6 +1291,7 @@ package dkd_model_pkg;
                   if (sc_ok != (obs.wdata[3] == 0)) older_views++;
                   sc_ok = (obs.wdata[3] == 0);
                 end
+                if (region_of(addr) == REGION_CACHE && cache_line_err(addr)) sc_ok = 0;
                 if (sb[c].size() != 0) err = $sformatf("SC.W retired with %0d stores of its context not drained", sb[c].size());
                 value[3] = sc_ok ? 32'd0 : 32'd1;
                 sc_write = sc_ok;
@@ -1295,7 +1304,8 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_LOAD_MISALIGN;
                 tval3 = addr;
-              end else if (!mpu_allows(c, addr, MPU_R) || !reservable(addr)) begin
+              end else if (!mpu_allows(c, addr, MPU_R) || !reservable(addr) ||
+                           (region_of(addr) == REGION_CACHE && cache_line_err(addr))) begin
                 trap3 = 1;
                 cause3 = EXC_LOAD_FAULT;
                 tval3 = addr;
@@ -1394,7 +1404,14 @@ package dkd_model_pkg;
       if (r.acc_we) acc[c][r.acc] = r.acc_data;
 
       if (store) commit_store(c, p, store_addr, store_size, store_data);
-      if (sc_write) dtcm_store(c, store_addr, 4'hF, store_data, now);
+      if (sc_write && region_of(store_addr) == REGION_CACHE) begin
+        cmem[store_addr[31:2]] = store_data;
+        for (int o = 0; o < NCTX; o++)
+          if (o != c && resv_valid[o] && resv_addr[o][31:4] == store_addr[31:4]) begin
+            resv_valid[o] = 0;
+            resv_cleared[o] = now;
+          end
+      end else if (sc_write) dtcm_store(c, store_addr, 4'hF, store_data, now);
       if (do_lr) begin
         resv_valid[c] = 1;
         resv_addr[c] = addr;
@@ -1617,7 +1634,11 @@ package dkd_model_pkg;
           else sb[c].push_back('{pc_of, addr, strb, lanes, 1'b1});
         end
         REGION_SYS: if (sys_offset_writable(addr[15:0])) sys_write(addr[15:0], lanes, strb);
-        REGION_CACHE: begin
+        REGION_CACHE: if (cache_line_err(addr)) begin
+          // the drain's refill fails, so it is dropped
+          buserr[c] = 1;
+          buserr_addr = addr;
+        end else begin
           cmem[addr[31:2]] = strobe_merge(cache_word(addr), lanes, strb);
           for (int o = 0; o < NCTX; o++)
             if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;

@@ -42,9 +42,11 @@ test_main:
   li32 s3, WAY_STRIDE
   pkt "addi t0, x0, 0", "addi t1, x0, 6"
   pkt "add t2, s0, x0"
+# the store reads t0 after its increment, as the check loop compares
 fill_loop:
-  pkt "addi t0, t0, 1", nop, nop, "sw t0, 16(t2)"
-  pkt "add t2, t2, s3", nop, nop, "bne t0, t1, fill_loop"
+  pkt "addi t0, t0, 1"
+  pkt "add t2, t2, s3", nop, nop, "sw t0, 16(t2)"
+  pkt nop, nop, nop, "bne t0, t1, fill_loop"
   pkt nop, nop, nop, "fence"
   pkt "addi t0, x0, 0"
   pkt "add t2, s0, x0"

@@ -171,11 +171,9 @@ found by a test, a proof or by reading.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
   error, or a D-cache error that meets a device write error while another
   D-cache error waits, loses its `BUSERR` bit and address.
-- The reference model faults loads and stores to the cacheable region, so the
-  D-cache tests (`dcache_basic`, `dcache_clean_twice`, `dcache_lock`,
-  `dcache_err` and the backpressure runs) fail against it at their first
-  cacheable access and are listed as known. They have run only up to that
-  access at the top level.
+- `dcache_lock` and its backpressure run fail against the model: an LR.W or
+  SC.W of context 1 on the cacheable lock returns 1 where the model expects 0.
+  The cause is not found.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a write-back.
 - An error on the write-back of a victim sets the `BUSERR` bit of context 0,
