@@ -167,11 +167,13 @@ found by a test, a proof or by reading.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
   error, or a D-cache error that meets a device write error while another
   D-cache error waits, loses its `BUSERR` bit and address.
-- Three D-cache programs fail against the reference model and are listed as
-  known: `dcache_basic` ends with failure code 0x82, an SC.W to a cacheable
-  lock in `dcache_lock` fails where the model expects it to succeed, and a
-  packet of `dcache_err` traps after a refill error where the model expects
-  none. The causes are not found.
+- `dcache_lock` and its backpressure run fail against the model and are listed
+  as known. Context 1 reads the cacheable lock as 1 with LR.W while the model
+  expects 0. The model applies another context's cacheable store when it
+  commits, while the specification makes it visible when it drains, so the
+  unlock store of context 0 can still be in its store buffer. The model does
+  not yet accept the old or the new value of a cacheable word while a store to
+  it waits to drain, as it does for the D-TCM.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a write-back.
 - An error on the write-back of a victim sets the `BUSERR` bit of context 0,
