@@ -747,6 +747,8 @@ package dkd_model_pkg;
       endcase
       if (w >= 16'h1000 && w <= 16'h10FC) return intc_cfg[w[7:2]];
       if (w >= 16'h1110 && w <= 16'h111C) return {28'd0, thresh[w[3:2]]};
+      if (w >= 16'h2000 && w < 16'h2400) return debug_ctx_read(w, free);
+      if ((w >= 16'h2400 && w < 16'h2430) || w == 16'h2440) return debug_reg_value(w);
       free = 1;
       return 32'h0;
     endfunction
@@ -2073,6 +2075,22 @@ package dkd_model_pkg;
       if (w >= 16'h2420 && w < 16'h2430) return w[2] ? wp_ctrl[w[3]] : wp_addr[w[3]];
       if (w == 16'h2440) return dbg_mem_addr;
       return 0;
+    endfunction
+
+    // status, pc and cause are fixed only while a halt that the testbench saw lasts
+    function bit [31:0] debug_ctx_read(bit [15:0] w, output bit free);
+      int c = int'(w[9:8]);
+      bit still = state[c] == ST_HALT && !halt_unseen[c];
+      free = 0;
+      case (w[7:0])
+        8'h04: if (still) return {25'd0, 3'(ST_HALT), 3'd0, 1'b1};
+        8'h08: if (still) return pc[c];
+        8'h0C: if (still) return {26'd0, halt_cause[c]};
+        8'h10, 8'h18: return debug_reg_value(w);
+        default: ;
+      endcase
+      free = 1;
+      return 32'h0;
     endfunction
 
     // debug memory words: tcm words go through the dma path, the rest over axi

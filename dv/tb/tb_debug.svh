@@ -198,6 +198,17 @@
     end else if (!error) iss.dma_write(addr, data, strb);
   endtask
 
+  // an apb read compared with the model wherever the model fixes the value
+  task automatic apb_check(bit [15:0] offset, output bit [31:0] data);
+    bit [31:0] expected;
+    bit free;
+    apb_read(offset, data);
+    if (!sys_offset_mapped(offset)) return;
+    expected = iss.sys_read(-1, offset, free);
+    if (!free && data != expected)
+      dkd_tb_pkg::fail($sformatf("apb read of %04x: %08x, model %08x", offset, data, expected));
+  endtask
+
   function automatic bit [31:0] u_mem_word(bit [31:0] addr);
     bit [31:0] word;
     for (int b = 0; b < 4; b++) word[8*b+:8] = u_mem.mem.exists(addr + b) ? u_mem.mem[addr+b] : 8'h00;
@@ -232,7 +243,9 @@
     CMD_SET_BREAK,
     CMD_SET_WATCH,
     CMD_WRITE,
-    CMD_EXPECT
+    CMD_EXPECT,
+    CMD_READ,
+    CMD_CHECK
   } debug_command_e;
 
   typedef struct packed {
@@ -268,6 +281,8 @@
         CMD_SET_WATCH: do_set_watch(request.ctx, request.a, request.b[3:0], request.d[0], request.d[1]);
         CMD_WRITE: apb_write(request.a[15:0], request.b, request.d[3:0]);
         CMD_EXPECT: apb_expect(request.a[15:0], request.d, request.b);
+        CMD_READ: apb_read(request.a[15:0], result);
+        CMD_CHECK: apb_check(request.a[15:0], result);
         default: ;
       endcase
       debug_results.put(result);
@@ -354,6 +369,15 @@
   task automatic host_expect(bit [15:0] offset, bit [31:0] mask, bit [31:0] expected);
     bit [31:0] unused;
     debug_command(CMD_EXPECT, 0, {16'd0, offset}, expected, mask, unused);
+  endtask
+
+  task automatic host_read(bit [15:0] offset, output bit [31:0] data);
+    debug_command(CMD_READ, 0, {16'd0, offset}, 0, 0, data);
+  endtask
+
+  task automatic host_check(bit [15:0] offset);
+    bit [31:0] unused;
+    debug_command(CMD_CHECK, 0, {16'd0, offset}, 0, 0, unused);
   endtask
 
   // programs of the debug tests

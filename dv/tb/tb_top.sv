@@ -1683,6 +1683,7 @@ module tb_top;
   endtask
 
   `include "tb_debug.svh"
+  `include "tb_debug_cases.svh"
 
   initial begin
     string text;
@@ -1761,6 +1762,11 @@ module tb_top;
     else if (dkd_tb_pkg::test_name == "debug_mem") test_debug_mem();
     else if (dkd_tb_pkg::test_name == "debug_step_irq") test_debug_step_irq();
     else if (dkd_tb_pkg::test_name == "debug_reset") test_debug_reset();
+    else if (dkd_tb_pkg::test_name == "debug_step") test_debug_step();
+    else if (dkd_tb_pkg::test_name == "debug_items") test_debug_items();
+    else if (dkd_tb_pkg::test_name == "debug_step_race") test_debug_step_race();
+    else if (dkd_tb_pkg::test_name == "debug_points") test_debug_points();
+    else if (dkd_tb_pkg::test_name == "debug_watch_mpu") test_debug_watch_mpu();
     else if (dkd_tb_pkg::test_name.substr(0, 8) == "isolation") test_isolation();
     else if (dkd_tb_pkg::test_name == "reset_traffic") test_reset_traffic();
     else if (dkd_tb_pkg::test_name == "dma") test_dma();
