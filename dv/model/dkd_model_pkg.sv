@@ -104,9 +104,9 @@ package dkd_model_pkg;
   // a level source counts as pending at entry if it was high this recently
   localparam int IRQ_LEVEL_WINDOW = 32;
 
-  // a load of one context may or may not see another context's d-tcm write
-  // made this many cycles or fewer before the load retired, because the
-  // load read its bank a few cycles before its retire event
+  // a load of one context may or may not see another context's d-tcm or
+  // d-cache write made this many cycles or fewer before the load retired,
+  // because the load read its word a few cycles before its retire event
   localparam int DRAIN_WINDOW = 4;
 
   typedef struct packed {
@@ -169,16 +169,16 @@ package dkd_model_pkg;
     bit [31:0] addr;
     bit [3:0] strb;
     bit [31:0] lanes;
-    bit dtcm;
+    bit shared;
   } store_entry_t;
 
-  // one write into the shared d-tcm image, with the word as it was before
+  // one write into the shared d-tcm or cacheable image, with the word as it was before
   typedef struct {
     longint cycle;
     int ctx;
-    int word;
+    bit [29:0] word;
     bit [31:0] old_word;
-  } dtcm_write_t;
+  } shared_write_t;
 
   // arithmetic helpers
   function automatic bit [31:0] sat32(longint v);
@@ -397,12 +397,12 @@ package dkd_model_pkg;
     bit halt_unseen[NCTX];
     longint halts[NCTX];
 
-    // committed stores that have not drained, and recent d-tcm writes. The
-    // testbench drains them in the design's order, and without it a store
-    // drains when its packet commits
+    // committed stores that have not drained, and recent writes of the d-tcm
+    // and the cacheable region. The testbench drains them in the design's
+    // order, and without it a store drains when its packet commits
     bit drain_on_commit = 1;
     store_entry_t sb[NCTX][$];
-    dtcm_write_t dtcm_writes[$];
+    shared_write_t shared_writes[$];
 
     // system register mirror
     bit [31:0] intc_cfg[64];
@@ -510,7 +510,7 @@ package dkd_model_pkg;
       foreach (irq_edges[n]) irq_edges[n] = 0;
       foreach (irq_last_high[n]) irq_last_high[n] = -1000;
       dev_reads.delete();
-      dtcm_writes.delete();
+      shared_writes.delete();
       ready.delete();
       last_tid = 1;
       sched_cond_cycle = -1000;
@@ -583,19 +583,27 @@ package dkd_model_pkg;
         if (resv_valid[c] && resv_addr[c][31:4] == addr[31:4]) resv_valid[c] = 0;
     endfunction
 
-    // a core write into the shared d-tcm image, a drain or a successful sc.w
-    function void dtcm_store(int c, bit [31:0] addr, bit [3:0] strb, bit [31:0] lanes, longint cycle);
-      dtcm_write_t w;
+    // a word of the d-tcm or the cacheable region as every context sees it
+    function bit [31:0] shared_word(bit [29:0] word);
+      if (region_of({word, 2'b00}) == REGION_DTCM) return dtcm[word[14:0]];
+      return cache_word({word, 2'b00});
+    endfunction
+
+    // a core write into the shared image, a drain or a successful sc.w
+    function void shared_store(int c, bit [31:0] addr, bit [3:0] strb, bit [31:0] lanes, longint cycle);
+      shared_write_t w;
       if (!drain_on_commit) begin
         w.cycle = cycle;
         w.ctx = c;
-        w.word = int'(addr[16:2]);
-        w.old_word = dtcm[addr[16:2]];
-        dtcm_writes.push_back(w);
-        while (dtcm_writes[0].cycle < cycle - 64) void'(dtcm_writes.pop_front());
+        w.word = addr[31:2];
+        w.old_word = shared_word(addr[31:2]);
+        shared_writes.push_back(w);
+        while (shared_writes[0].cycle < cycle - 64) void'(shared_writes.pop_front());
       end
-      dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], lanes, strb);
-      dtcm_valid[addr[16:2]] |= strb;
+      if (region_of(addr) == REGION_DTCM) begin
+        dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], lanes, strb);
+        dtcm_valid[addr[16:2]] |= strb;
+      end else cmem[addr[31:2]] = strobe_merge(cache_word(addr), lanes, strb);
       for (int o = 0; o < NCTX; o++)
         if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) begin
           resv_valid[o] = 0;
@@ -608,45 +616,45 @@ package dkd_model_pkg;
       store_entry_t e;
       if (sb[c].size() == 0) return $sformatf("context %0d drained a store while the model holds none committed", c);
       e = sb[c].pop_front();
-      if (e.dtcm) dtcm_store(c, e.addr, e.strb, e.lanes, cycle);
+      if (e.shared) shared_store(c, e.addr, e.strb, e.lanes, cycle);
       return "";
     endfunction
 
-    // a d-tcm word as context c sees it, its own buffered stores over a shared value
-    function bit [31:0] own_view(int c, int word, bit [31:0] shared);
+    // a shared word as context c sees it, its own buffered stores over a shared value
+    function bit [31:0] own_view(int c, bit [29:0] word, bit [31:0] shared);
       bit [31:0] v = shared;
       foreach (sb[c][i])
-        if (sb[c][i].dtcm && int'(sb[c][i].addr[16:2]) == word) v = strobe_merge(v, sb[c][i].lanes, sb[c][i].strb);
+        if (sb[c][i].shared && sb[c][i].addr[31:2] == word) v = strobe_merge(v, sb[c][i].lanes, sb[c][i].strb);
       return v;
     endfunction
 
-    function bit [3:0] own_known(int c, int word);
-      bit [3:0] known = dtcm_valid[word];
-      foreach (sb[c][i]) if (sb[c][i].dtcm && int'(sb[c][i].addr[16:2]) == word) known |= sb[c][i].strb;
+    function bit [3:0] own_known(int c, bit [29:0] word);
+      bit [3:0] known = dtcm_valid[word[14:0]];
+      foreach (sb[c][i]) if (sb[c][i].shared && sb[c][i].addr[31:2] == word) known |= sb[c][i].strb;
       return known;
     endfunction
 
     // every value a load of context c retiring now can have read, newest first
-    function void dtcm_views(int c, int word, ref bit [31:0] views[$]);
+    function void shared_views(int c, bit [29:0] word, ref bit [31:0] views[$]);
       views.delete();
-      views.push_back(own_view(c, word, dtcm[word]));
-      for (int i = dtcm_writes.size() - 1; i >= 0 && dtcm_writes[i].cycle >= now - DRAIN_WINDOW; i--)
-        if (dtcm_writes[i].word == word && dtcm_writes[i].ctx != c)
-          views.push_back(own_view(c, word, dtcm_writes[i].old_word));
+      views.push_back(own_view(c, word, shared_word(word)));
+      for (int i = shared_writes.size() - 1; i >= 0 && shared_writes[i].cycle >= now - DRAIN_WINDOW; i--)
+        if (shared_writes[i].word == word && shared_writes[i].ctx != c)
+          views.push_back(own_view(c, word, shared_writes[i].old_word));
     endfunction
 
     function bit granule_written(int c, bit [31:0] addr, longint since);
-      for (int i = dtcm_writes.size() - 1; i >= 0 && dtcm_writes[i].cycle >= since; i--)
-        if (dtcm_writes[i].ctx != c && (dtcm_writes[i].word >> 2) == int'(addr[16:4])) return 1;
+      for (int i = shared_writes.size() - 1; i >= 0 && shared_writes[i].cycle >= since; i--)
+        if (shared_writes[i].ctx != c && shared_writes[i].word[29:2] == addr[31:4]) return 1;
       return 0;
     endfunction
 
-    // a d-tcm load of context c, taking an older view only when the design returned it
-    function bit [31:0] dtcm_load(int c, retire_t obs, bit [4:0] rd, bit [31:0] addr, bit [2:0] f3, inout string err);
+    // a d-tcm or cacheable load of context c, taking an older view only when the design returned it
+    function bit [31:0] shared_load(int c, retire_t obs, bit [4:0] rd, bit [31:0] addr, bit [2:0] f3, inout string err);
       bit [31:0] views[$];
       bit [3:0] mask = load_mask(addr[1:0], f3);
-      dtcm_views(c, int'(addr[16:2]), views);
-      if ((own_known(c, int'(addr[16:2])) & mask) != mask)
+      shared_views(c, addr[31:2], views);
+      if (region_of(addr) == REGION_DTCM && (own_known(c, addr[31:2]) & mask) != mask)
         err = $sformatf("load of D-TCM bytes at %08x that were never written", addr);
       if (obs.we[3] && obs.rd[3] == rd)
         foreach (views[i])
@@ -1202,7 +1210,7 @@ package dkd_model_pkg;
               tval3 = addr;
             end else begin
               case (reg_kind)
-                REGION_DTCM: value[3] = dtcm_load(c, obs, op3[11:7], addr, f3, err);
+                REGION_DTCM: value[3] = shared_load(c, obs, op3[11:7], addr, f3, err);
                 REGION_SYS: begin
                   if (!sys_offset_mapped(addr[15:0]) || apb_only(addr[15:0])) begin
                     trap3 = 1;
@@ -1216,7 +1224,7 @@ package dkd_model_pkg;
                 end
                 REGION_CACHE: begin
                   if (dcache_present && !cache_line_err(addr))
-                    value[3] = load_extend(cache_word(addr), addr[1:0], f3);
+                    value[3] = shared_load(c, obs, op3[11:7], addr, f3, err);
                   else begin
                     trap3 = 1;
                     cause3 = EXC_LOAD_FAULT;
@@ -1309,8 +1317,7 @@ package dkd_model_pkg;
                 trap3 = 1;
                 cause3 = EXC_LOAD_FAULT;
                 tval3 = addr;
-              end else value[3] = (region_of(addr) == REGION_CACHE) ? cache_word(addr) :
-                                  dtcm_load(c, obs, op3[11:7], addr, 3'b010, err);
+              end else value[3] = shared_load(c, obs, op3[11:7], addr, 3'b010, err);
             end
           end
 
@@ -1404,14 +1411,7 @@ package dkd_model_pkg;
       if (r.acc_we) acc[c][r.acc] = r.acc_data;
 
       if (store) commit_store(c, p, store_addr, store_size, store_data);
-      if (sc_write && region_of(store_addr) == REGION_CACHE) begin
-        cmem[store_addr[31:2]] = store_data;
-        for (int o = 0; o < NCTX; o++)
-          if (o != c && resv_valid[o] && resv_addr[o][31:4] == store_addr[31:4]) begin
-            resv_valid[o] = 0;
-            resv_cleared[o] = now;
-          end
-      end else if (sc_write) dtcm_store(c, store_addr, 4'hF, store_data, now);
+      if (sc_write) shared_store(c, store_addr, 4'hF, store_data, now);
       if (do_lr) begin
         resv_valid[c] = 1;
         resv_addr[c] = addr;
@@ -1624,25 +1624,20 @@ package dkd_model_pkg;
     function void commit_store(int c, bit [31:0] pc_of, bit [31:0] addr, bit [2:0] size, bit [31:0] data);
       bit [3:0] strb;
       bit [31:0] lanes;
+      bit shared;
       dev_store_t d;
       strb = (size == 0) ? 4'b0001 << addr[1:0] : (size == 1) ? 4'b0011 << addr[1:0] : 4'b1111;
       lanes = data << (8 * addr[1:0]);
-      if (!drain_on_commit && region_of(addr) != REGION_DTCM) sb[c].push_back('{pc_of, addr, strb, lanes, 1'b0});
+      shared = region_of(addr) == REGION_DTCM || (region_of(addr) == REGION_CACHE && !cache_line_err(addr));
+      if (!drain_on_commit) sb[c].push_back('{pc_of, addr, strb, lanes, shared});
       case (region_of(addr))
-        REGION_DTCM: begin
-          if (drain_on_commit) dtcm_store(c, addr, strb, lanes, now);
-          else sb[c].push_back('{pc_of, addr, strb, lanes, 1'b1});
-        end
+        REGION_DTCM: if (drain_on_commit) shared_store(c, addr, strb, lanes, now);
         REGION_SYS: if (sys_offset_writable(addr[15:0])) sys_write(addr[15:0], lanes, strb);
         REGION_CACHE: if (cache_line_err(addr)) begin
           // the drain's refill fails, so it is dropped
           buserr[c] = 1;
           buserr_addr = addr;
-        end else begin
-          cmem[addr[31:2]] = strobe_merge(cache_word(addr), lanes, strb);
-          for (int o = 0; o < NCTX; o++)
-            if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
-        end
+        end else if (drain_on_commit) shared_store(c, addr, strb, lanes, now);
         REGION_DEV: begin
           d.pc = pc_of;
           d.addr = addr;

@@ -165,6 +165,67 @@ module dkd_model_selftest;
     expect32("sc writes the shared word at once", iss.dtcm[32'h40], 32'h0);
   endtask
 
+  // cacheable stores reach other contexts at their drain, as d-tcm ones do
+  task automatic cache_drain_checks();
+    retire_t obs = '0;
+    iss = new();
+    iss.drain_on_commit = 0;
+    iss.dcache_present = 1;
+    iss.state[1] = ST_RUN;
+    next_addr = 32'h600;
+    iss.write_word(32'h8000_0100, 32'h0000_0001);
+    set(8, 32'h8000_0100);
+    iss.x[1][8] = 32'h8000_0100;
+    iss.now = 100;
+    void'(exec(NOP, NOP, NOP, sw(0, 8, 0)));
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("own cacheable store seen before its drain", get(10), 32'h0);
+    void'(exec_on(1, NOP, NOP, NOP, lr_w(10, 8)));
+    expect32("other context reads the lock before the drain", iss.x[1][10], 32'h1);
+    err_sink = iss.drain(0, 101);
+    iss.now = 200;
+    void'(exec_on(1, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("other context sees the drained cacheable store", iss.x[1][10], 32'h0);
+
+    // within the window after a drain either word is accepted
+    set(9, 32'h2222_2222);
+    void'(exec(NOP, NOP, NOP, sw(9, 8, 0)));
+    err_sink = iss.drain(0, 300);
+    iss.now = 302;
+    obs.we[3] = 1;
+    obs.rd[3] = 10;
+    obs.wdata[3] = 32'h0;
+    void'(exec_seen(1, obs, NOP, NOP, NOP, lr_w(10, 8)));
+    expect32("cacheable word before a recent drain accepted", iss.x[1][10], 32'h0);
+    obs.wdata[3] = 32'h3333_3333;
+    void'(exec_seen(1, obs, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("a cacheable word never stored is not accepted", iss.x[1][10], 32'h2222_2222);
+    iss.now = 320;
+    obs.wdata[3] = 32'h0;
+    void'(exec_seen(1, obs, NOP, NOP, NOP, lw(10, 8, 0)));
+    expect32("cacheable word before an old drain not accepted", iss.x[1][10], 32'h2222_2222);
+
+    // the reservation is cleared at the drain, not at the commit
+    void'(exec_on(1, NOP, NOP, NOP, lr_w(12, 8)));
+    void'(exec(NOP, NOP, NOP, sw(9, 8, 4)));
+    expect_true("reservation kept while the store waits", iss.resv_valid[1]);
+    err_sink = iss.drain(0, 330);
+    iss.now = 400;
+    void'(exec_on(1, NOP, NOP, NOP, sc_w(13, 8, 9)));
+    expect32("cacheable sc after another context's drain fails", iss.x[1][13], 32'd1);
+
+    // an sc close to the drain may have checked before it
+    void'(exec_on(1, NOP, NOP, NOP, lr_w(12, 8)));
+    void'(exec(NOP, NOP, NOP, sw(9, 8, 8)));
+    err_sink = iss.drain(0, 500);
+    iss.now = 502;
+    obs.rd[3] = 13;
+    obs.wdata[3] = 32'h0;
+    void'(exec_seen(1, obs, NOP, NOP, NOP, sc_w(13, 8, 0)));
+    expect32("cacheable sc that checked before a recent drain accepted", iss.x[1][13], 32'd0);
+    expect32("cacheable sc writes memory at once", iss.cmem[30'h2000_0040], 32'h0);
+  endtask
+
   task automatic thread_checks();
     bit [31:0] join_pc;
     iss = new();
@@ -775,6 +836,7 @@ module dkd_model_selftest;
     expect_true("unknown csr selector", !iss.dbg_item_exists(16'h1123));
     expect_true("selector past the accumulators", !iss.dbg_item_exists(16'h0028));
     drain_checks();
+    cache_drain_checks();
     thread_checks();
 
     $display("model self-test: %0d checks, %0d failures", checks, failures);

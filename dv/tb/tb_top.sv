@@ -881,7 +881,7 @@ module tb_top;
     for (int c = 0; c < NCTX; c++)
       if (iss.retired[c] + iss.traps[c] + iss.irqs[c] != 0)
         $display("ctx %0d: %0d packets, %0d traps, %0d interrupts", c, iss.retired[c], iss.traps[c], iss.irqs[c]);
-    $display("model: %0d timing-dependent reads accepted, %0d d-tcm reads that saw a write of another context late, %0d empty packets passed over",
+    $display("model: %0d timing-dependent reads accepted, %0d d-tcm or cacheable reads that saw a write of another context late, %0d empty packets passed over",
              iss.free_values, iss.older_views, iss.empty_skipped);
     if (iss.creates + iss.exits + iss.joins_slept != 0)
       $display("threads: %0d created, %0d exits, %0d joins slept, %0d left queued", iss.creates, iss.exits,

@@ -113,7 +113,7 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, run on their own | `make test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, and `dcache_lock` and `dcache_lock_bp` since the model applies cacheable stores at their drain, run on their own | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
 | Lint and elaboration | clean | clean, 59,432 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
@@ -167,13 +167,6 @@ found by a test, a proof or by reading.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
   error, or a D-cache error that meets a device write error while another
   D-cache error waits, loses its `BUSERR` bit and address.
-- `dcache_lock` and its backpressure run fail against the model and are listed
-  as known. Context 1 reads the cacheable lock as 1 with LR.W while the model
-  expects 0. The model applies another context's cacheable store when it
-  commits, while the specification makes it visible when it drains, so the
-  unlock store of context 0 can still be in its store buffer. The model does
-  not yet accept the old or the new value of a cacheable word while a store to
-  it waits to drain, as it does for the D-TCM.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a write-back.
 - An error on the write-back of a victim sets the `BUSERR` bit of context 0,
