@@ -194,19 +194,29 @@ found by a test, a proof or by reading.
 - The `debug_core` program, in which context 0 halts, steps and watches
   context 1 through core stores to the debug registers, ends on its watchdog:
   context 1 never shows halted after the first halt request. The cause is not
-  found. The debug register block passes its unit testbench, but packet step,
-  breakpoints, watchpoints, EBREAK halts and register access have no passing
-  top-level test, and the corner case of an interrupt during a packet step is
-  not covered.
+  found.
 - A halt request to a running context, over APB or through a core store, is
   never taken, and a breakpoint never halts its context, so `debug_halt`,
   `debug_break`, `debug_watch`, `debug_step_irq`, `isolation_debug` and
   `debug_core` fail and are listed as known. A debug memory read never
-  completes (`debug_mem`). Packet step, watchpoints, EBREAK halts and register
-  access of a halted context therefore have no passing top-level test, and the
-  corner case of an interrupt during a packet step is not covered. Halting and
-  resuming a free context and the debug registers themselves work
-  (`debug_reset`, the system register unit testbench).
+  completes (`debug_mem`). Packet step, register, accumulator, PC and CSR
+  access, EBREAK under `DBG_CFG`, an interrupt before, at or during a step,
+  and a store watchpoint on a running context pass in tests that halt the
+  secondaries only while free and then drive them by steps (`debug_step`,
+  `debug_items`, `debug_step_race`, `debug_watch_mpu`).
+- `debug_items` fails in its last part and is listed as known. A debug read of
+  a D-TCM word that the halted context stored to in the step before is
+  compared with the model before the testbench has applied the drain of that
+  store, because drains reach the model only when some context retires.
+- `debug_points` fails and is listed as known. A breakpoint on a running
+  secondary holds it, since no packet of the context retires past the
+  breakpoint, but `DBG_STATUS` never shows it halted. Breakpoints and
+  watchpoints with context masks, a watchpoint on a split secondary packet and
+  a breakpoint on the first packet of an interrupt handler therefore have no
+  passing top-level test.
+- The step tests split the four-operation packets of a secondary by running it
+  beside a primary that alternates slot pairs, but no test observes that a
+  stepped packet actually issued in two parts.
 - In `target_irq_sec_miss` and `target_irq_pri_miss` the secondaries keep at
   most two read IDs outstanding at once, where the tests require five, so
   review case R11 is covered only by the AXI master's unit testbench, which
