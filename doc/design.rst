@@ -215,6 +215,12 @@ operation younger than a given packet (mispredicts, loads that wait at WB). It
 also removes the killed packets' store-buffer entries and divides, empties the
 packet buffer and redirects fetch.
 
+The merge unit receives the flush from a register, one cycle after the other
+stages. Operations that it issues in the flush cycle are dropped when RD takes
+them, and the trap logic does not count them as issued. The packet buffer of
+the flushed context is empty in the next cycle, so no packet of the new path is
+held back.
+
 A load that cannot finish in EX2 (a secondary load that lost its bank, a load
 that partly overlaps a buffered store, a device or system-register load, SC.W
 and FENCE) keeps its packet at WB while the younger packets are flushed and
@@ -560,7 +566,9 @@ on the primary.
 When the ready queue is not empty, no context is free and no context other
 than the primary is running, every context that sleeps in a join on a queued
 thread gets the scheduler local interrupt (code 80), so that software can free
-a context. An interrupt routed to a context sleeping in a join wakes it into
+a context. The trap logic of a context takes this interrupt and a wake one cycle
+after the scheduler raises them. A halt that is due in that cycle is taken
+first, and the wake is then dropped. An interrupt routed to a context sleeping in a join wakes it into
 its handler with ``mepc`` at the join packet, so the join is retried on return.
 An interrupt routed to a free context stays pending and is taken only once a
 thread running there enables it. A debug halt of a sleeping joiner halts it

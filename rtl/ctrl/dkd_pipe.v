@@ -75,6 +75,10 @@ module dkd_pipe (
     output wire [           `DKD_NCTX-1:0] fl_kill_all,
     output wire [           `DKD_NCTX-1:0] fl_kill_young,
     output wire [`DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq,
+    output wire [           `DKD_NCTX-1:0] mg_kill_all,
+    output wire [           `DKD_NCTX-1:0] mg_kill_young,
+    output wire [`DKD_NCTX*`DKD_SEQ_W-1:0] mg_kill_seq,
+    output wire [           `DKD_NCTX-1:0] mg_redirect,
 
     // issue hazards
     output wire [`DKD_NCTX*32-1:0] wb_busy,
@@ -850,6 +854,10 @@ module dkd_pipe (
       .wb_kill_all(wb_kill_all),
       .wb_kill_young(wb_kill_young),
       .wb_kill_seq(wb_kill_seq),
+      .mg_kill_all(mg_kill_all),
+      .mg_kill_young(mg_kill_young),
+      .mg_kill_seq(mg_kill_seq),
+      .mg_redirect(mg_redirect),
       .wb_busy(wb_busy),
       .trap_busy(trap_busy),
       .csr_pend(csr_pend),

@@ -142,6 +142,10 @@ module dkd_trap (
     output wire [           `DKD_NCTX-1:0] wb_kill_all,
     output wire [           `DKD_NCTX-1:0] wb_kill_young,
     output wire [`DKD_NCTX*`DKD_SEQ_W-1:0] wb_kill_seq,
+    output reg  [           `DKD_NCTX-1:0] mg_kill_all,
+    output reg  [           `DKD_NCTX-1:0] mg_kill_young,
+    output reg  [`DKD_NCTX*`DKD_SEQ_W-1:0] mg_kill_seq,
+    output reg  [           `DKD_NCTX-1:0] mg_redirect,
 
     // busy
     output wire [`DKD_NCTX*32-1:0] wb_busy,
@@ -234,6 +238,23 @@ module dkd_trap (
   wire [NCtx-1:0] fencei_commit;
 
   assign ic_inval = |fencei_commit;
+
+  // The merge unit sees the flush a cycle late, to keep the event decision out of its
+  // arbiters. Ops it issues in the flush cycle are dropped at RD and by the per-context
+  // issue tracking.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mg_kill_all   <= {NCtx{1'b0}};
+      mg_kill_young <= {NCtx{1'b0}};
+      mg_kill_seq   <= {NCtx * SeqW{1'b0}};
+      mg_redirect   <= {NCtx{1'b0}};
+    end else begin
+      mg_kill_all   <= fl_kill_all;
+      mg_kill_young <= fl_kill_young;
+      mg_kill_seq   <= fl_seq;
+      mg_redirect   <= fe_redirect_valid;
+    end
+  end
 
   // breakpoints on the head packet of each context
   reg [NCtx-1:0] head_bp;

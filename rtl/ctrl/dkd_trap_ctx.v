@@ -270,6 +270,20 @@ module dkd_trap_ctx #(
   reg bp_skip_reg;
   reg trig_skip_reg;
   reg [SeqW-1:0] trig_skip_seq_reg;
+  reg wake_reg;
+  reg loc_sched_reg;
+
+  // The wake and the scheduler interrupt are taken a cycle after the scheduler raises them,
+  // to keep the ready queue out of the flush. The scheduler is already in RUN by then.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wake_reg <= 1'b0;
+      loc_sched_reg <= 1'b0;
+    end else begin
+      wake_reg <= wake;
+      loc_sched_reg <= loc_sched;
+    end
+  end
 
   // wb slots of this context, all of one packet
   wire [NSlot-1:0] slot_hit;
@@ -320,7 +334,7 @@ module dkd_trap_ctx #(
 
   // interrupt conditions
   wire global_en = (priv == `DKD_PRIV_U) || mstatus_mie;
-  wire take_sched = loc_sched && mie[`DKD_MIE_SCHED];
+  wire take_sched = loc_sched_reg && mie[`DKD_MIE_SCHED];
   wire take_buserr = loc_buserr && mie[`DKD_MIE_BUSERR];
   wire take_ext = irq_req && mie[`DKD_MIE_MEIE];
   // a step takes interrupts only with stepie, and none once it is over
@@ -381,12 +395,15 @@ module dkd_trap_ctx #(
   wire exc_watch = exc_cause == `DKD_EXC_DBG_WATCH;
   wire dbg_exc = exc_watch || ((exc_cause == `DKD_EXC_BREAK) && dbg_cfg_ebreak);
 
+  // a halt decided before the wake arrived is taken first, and the wake is dropped
+  wire woken = wake_reg && !take_now;
+
   // one event per cycle, in this order
   wire ev_start = sched_start_valid;
-  wire ev_irq = !ev_start && ((take_now && want_irq_run) || (wake && want_irq));
+  wire ev_irq = !ev_start && ((take_now && want_irq_run) || (woken && want_irq));
   wire ev_halt = !ev_start && take_now && !want_irq_run;
-  wire ev_wake = !ev_start && wake && !want_irq;
-  wire quiet = !ev_start && !take_now && !wake;
+  wire ev_wake = !ev_start && woken && !want_irq;
+  wire quiet = !ev_start && !take_now && !wake_reg;
   wire ev_trap = quiet && exc_now && !dbg_exc;
   // a context woken from wfi has nothing at wb, so wake is left out to keep halt_done off the wake path
   wire ev_dhalt = !ev_start && !take_now && exc_now && dbg_exc;
@@ -553,9 +570,9 @@ module dkd_trap_ctx #(
     end
   end
 
-  wire split_open_next = issue_ctx ? !issue_last : split_open_reg;
   wire split_killed = kill_ctx || (kill_young_any && younger(split_seq_reg, kill_seq));
   wire issue_killed = kill_ctx || (kill_young_any && younger(issue_seq, kill_seq));
+  wire split_open_next = (issue_ctx && !issue_killed) ? !issue_last : split_open_reg;
 
   // the boundary is decided one cycle ahead and checked again when taken
   wire decide = (want_irq_run || want_halt) && !split_open_next && !blocked
@@ -578,7 +595,7 @@ module dkd_trap_ctx #(
       end else if (split_killed) begin
         split_open_reg <= 1'b0;
       end
-      if (ev_start || wake) begin
+      if (ev_start || woken) begin
         stopped_reg <= 1'b0;
       end else if (ev_halt || ev_dhalt || (ev_commit && eff_wfi)) begin
         stopped_reg <= 1'b1;
@@ -795,7 +812,7 @@ module dkd_trap_ctx #(
 
   // lsu, scheduler and interrupt controller
   assign ls_wb_go = wait_reg && !hold_req;
-  assign thr_req = thr_wait_reg && !hold_req;
+  assign thr_req = thr_wait_reg && !hold_req && !wake_reg;
   assign irq_ready = want_irq;
   assign cm_valid = ev_commit;
   assign cm_seq = cm_pkt_seq;

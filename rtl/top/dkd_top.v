@@ -128,6 +128,10 @@ module dkd_top (
   wire [                      `DKD_NCTX-1:0] fl_kill_all;
   wire [                      `DKD_NCTX-1:0] fl_kill_young;
   wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq;
+  wire [                      `DKD_NCTX-1:0] mg_kill_all;
+  wire [                      `DKD_NCTX-1:0] mg_kill_young;
+  wire [           `DKD_NCTX*`DKD_SEQ_W-1:0] mg_kill_seq;
+  wire [                      `DKD_NCTX-1:0] mg_redirect;
   wire [                   `DKD_NCTX*32-1:0] wb_busy;
   wire [                      `DKD_NCTX-1:0] ctx_serial_busy;
   wire [                      `DKD_NCTX-1:0] irq_hold;
@@ -398,15 +402,15 @@ module dkd_top (
       .fe_head_pred_taken(fe_head_pred_taken),
       .fe_head_pred_pc   (fe_head_pred_pc),
       .fe_head_pred_info (fe_head_pred_info),
-      .fe_redirect_valid (fe_redirect_valid),
+      .fe_redirect_valid (mg_redirect),
       .mg_head_pop       (mg_head_pop),
       .primary_ctx       (primary_ctx),
       .primary_valid     (primary_valid),
       .ctx_issue_en      (ctx_issue_en),
       .prio              (prio),
-      .fl_kill_all       (fl_kill_all),
-      .fl_kill_young     (fl_kill_young),
-      .fl_seq            (fl_seq),
+      .fl_kill_all       (mg_kill_all),
+      .fl_kill_young     (mg_kill_young),
+      .fl_seq            (mg_kill_seq),
       .sb_free_cnt       (sb_free_cnt),
       .div_busy          (div_busy),
       .wb_busy           (wb_busy),
@@ -486,6 +490,10 @@ module dkd_top (
       .fl_kill_all      (fl_kill_all),
       .fl_kill_young    (fl_kill_young),
       .fl_seq           (fl_seq),
+      .mg_kill_all      (mg_kill_all),
+      .mg_kill_young    (mg_kill_young),
+      .mg_kill_seq      (mg_kill_seq),
+      .mg_redirect      (mg_redirect),
       .wb_busy          (wb_busy),
       .ctx_serial_busy  (ctx_serial_busy),
       .irq_hold         (irq_hold),

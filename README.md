@@ -119,10 +119,10 @@ measured it. The targets are the customer's requirements.
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
-| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
-| Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 7 to 9 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
+| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
+| Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
-| Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
+| Slot utilization, FIR primary and three control secondaries | at least 70% | 92.8% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
 | The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
