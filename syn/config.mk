@@ -39,3 +39,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
+
+# Hold is repaired to 8 ps rather than to 0, because the routed parasitics left
+# register paths of the AXI slave just under zero at the fast corner.
+export HOLD_SLACK_MARGIN = 8

@@ -133,7 +133,7 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | -2.1 ps (fetch, missed) to 1383 ps | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC), before the I-cache | `make synth` |
-| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
+| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
@@ -238,10 +238,9 @@ found by a test, a proof or by reading.
 - The MPU check of a load or store follows the EX1 address adder in the same
   cycle (about 2 ns at the slow corner before placement), with no synthesis
   figure yet.
-- `make pnr` has not passed. The AXI slave routes with no DRC violation and
-  1227.6 ps of setup slack, but one register path misses hold at the BC corner
-  by less than 0.1 ps. The system register block was stopped in detailed
-  routing after 51 minutes, and the other units were not run.
+- `make pnr` has not passed as a whole. The AXI slave routes and passes its
+  checks (`make pnr-dkd_axi_slave`), the system register block was stopped in
+  detailed routing after 51 minutes, and the other units were not run.
 - The full top misses 2500 ps at the WC corner after synthesis by 572.4 ps
   (`make synth`, before the I-cache was added). The worst paths run from the
   scheduler's ready queue through the trap unit's event decision and the
