@@ -238,9 +238,11 @@ found by a test, a proof or by reading.
   (`make synth`, before the I-cache was added). The worst paths run from the
   scheduler's ready queue through the trap unit's event decision and the
   flush into the merge arbiters, and back into the trap unit's divide
-  tracking. The scheduler inputs of the trap unit and the flush into the merge
-  are not registered yet. The pipeline unit alone and the full top with the
-  I-cache have not been synthesized.
+  tracking. The wake and the scheduler local interrupt are now registered in
+  the trap unit and the merge unit takes the flush from registers, which
+  leaves 187.4 ps of slack on those register paths in a synthesis of the
+  three units together (see the synthesis notes). The pipeline unit alone and
+  the full top with these changes and the I-cache have not been synthesized.
 - The fetch unit misses 2500 ps by 2.1 ps at the slow corner after synthesis
   since the I-cache was added. The path runs from `primary_ctx` through the
   choice of port S, the lookup of its predictor half and the return-stack push
