@@ -168,6 +168,7 @@
     bit slverr;
     bit error = iss.debug_mem_error(addr);
     addr = {addr[31:2], 2'b00};
+    dkd_tb_pkg::apply_drains();
     apb_write(DBG_MEM_ADDR, addr);
     apb_access(1'b0, DBG_MEM_DATA, 32'h0, 4'h0, error, data, slverr);
     if (iss.debug_mem_bus(addr)) begin
@@ -188,6 +189,7 @@
     bit slverr;
     bit error = iss.debug_mem_error(addr);
     addr = {addr[31:2], 2'b00};
+    dkd_tb_pkg::apply_drains();
     apb_write(DBG_MEM_ADDR, addr);
     apb_access(1'b1, DBG_MEM_DATA, data, strb, error, rdata, slverr);
     if (iss.debug_mem_bus(addr)) begin

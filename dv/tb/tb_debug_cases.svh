@@ -261,17 +261,6 @@
     dbg_step(1);
     dbg_item_read(1, 16'd17, data);
 
-    // a debug write is seen by the next load of the context, and a stepped store by a later debug read
-    dbg_mem_write(STEP_DATA1 + 32'h40, 32'h1357_2468);
-    dbg_mem_write(STEP_DATA1 + 32'h44, 32'hFFFF_FFFF, 4'b0110);
-    dbg_set_pc(1, 32'h420);
-    dbg_step(1);
-    dbg_item_read(1, 16'd14, data);
-    dbg_step(1);
-    dbg_item_read(1, 16'd15, data);
-    repeat (16) tick();
-    dbg_mem_read(STEP_DATA1 + 32'h44, data);
-
     // x0 and read-only csrs ignore writes
     dbg_item_write(1, 16'd0, 32'h1234_5678);
     dbg_item_read(1, 16'd0, data);
@@ -344,6 +333,38 @@
     dbg_item_read(1, 16'h0FFF, data);
     dbg_item_read(1, SEL_CSR + 16'h7F0, data);
     dbg_item_write(1, 16'h2000, 32'h1);
+    step_finish();
+  endtask
+
+  // debug memory words against the stores of a halted context. Debug accesses are not ordered against
+  // buffered stores, so the test waits for the context's stores to drain before each debug access
+  task automatic wait_drained(int c);
+    for (int i = 0; i < 200 && iss.sb[c].size() != 0; i++) begin
+      tick();
+      dkd_tb_pkg::apply_drains();
+    end
+    if (iss.sb[c].size() != 0)
+      dkd_tb_pkg::fail($sformatf("ctx %0d still holds %0d stores 200 cycles after its step", c, iss.sb[c].size()));
+  endtask
+
+  task automatic test_debug_mem_order();
+    bit [31:0] data;
+    step_start();
+    dbg_item_write(1, 16'd8, STEP_DATA1 + 32'h40);
+    for (int round = 0; round < 8; round++) begin
+      dbg_set_pc(1, 32'h410);
+      dbg_step(1);
+      wait_drained(1);
+      dbg_mem_read(STEP_DATA1 + 32'h40, data);
+      dbg_mem_write(STEP_DATA1 + 32'h40, next_random(rng), 4'(random_below(15) + 1));
+      dbg_step(1);
+      dbg_item_read(1, 16'd14, data);
+      dbg_step(1);
+      wait_drained(1);
+      dbg_mem_read(STEP_DATA1 + 32'h44, data);
+      dbg_mem_write(STEP_DATA1 + 32'h44, next_random(rng), 4'(random_below(15) + 1));
+      dbg_mem_read(STEP_DATA1 + 32'h44, data);
+    end
     step_finish();
   endtask
 

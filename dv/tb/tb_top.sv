@@ -1767,6 +1767,7 @@ module tb_top;
     else if (dkd_tb_pkg::test_name == "debug_step_race") test_debug_step_race();
     else if (dkd_tb_pkg::test_name == "debug_points") test_debug_points();
     else if (dkd_tb_pkg::test_name == "debug_watch_mpu") test_debug_watch_mpu();
+    else if (dkd_tb_pkg::test_name == "debug_mem_order") test_debug_mem_order();
     else if (dkd_tb_pkg::test_name.substr(0, 8) == "isolation") test_isolation();
     else if (dkd_tb_pkg::test_name == "reset_traffic") test_reset_traffic();
     else if (dkd_tb_pkg::test_name == "dma") test_dma();

@@ -198,16 +198,14 @@ found by a test, a proof or by reading.
 - A halt request to a running context, over APB or through a core store, is
   never taken, and a breakpoint never halts its context, so `debug_halt`,
   `debug_break`, `debug_watch`, `debug_step_irq`, `isolation_debug` and
-  `debug_core` fail and are listed as known. A debug memory read never
-  completes (`debug_mem`). Packet step, register, accumulator, PC and CSR
+  `debug_core` fail and are listed as known. In `debug_mem` a debug read of
+  the I-TCM word at 0x100 never completes while the primary loops in the
+  I-TCM, after the halt of context 1 has been taken. Packet step, register, accumulator, PC and CSR
   access, EBREAK under `DBG_CFG`, an interrupt before, at or during a step,
-  and a store watchpoint on a running context pass in tests that halt the
+  a store watchpoint on a running context, and debug memory words between the
+  steps of a context that stores to them pass in tests that halt the
   secondaries only while free and then drive them by steps (`debug_step`,
-  `debug_items`, `debug_step_race`, `debug_watch_mpu`).
-- `debug_items` fails in its last part and is listed as known. A debug read of
-  a D-TCM word that the halted context stored to in the step before is
-  compared with the model before the testbench has applied the drain of that
-  store, because drains reach the model only when some context retires.
+  `debug_items`, `debug_step_race`, `debug_watch_mpu`, `debug_mem_order`).
 - `debug_points` fails and is listed as known. A breakpoint on a running
   secondary holds it, since no packet of the context retires past the
   breakpoint, but `DBG_STATUS` never shows it halted. Breakpoints and
