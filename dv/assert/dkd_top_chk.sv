@@ -511,6 +511,17 @@ module dkd_top_chk (
   c_dev_read_held: cover property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid && m_axi_arid == `DKD_RID_PDEV && primary_valid && irq_ready[primary_ctx]);
 
+  // an interrupt entry of a context between its step and the halt that ends it
+  logic [NCtx-1:0] stepping;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stepping <= '0;
+    else stepping <= (stepping | u_pipe.dbg_step) & ~u_pipe.halt_event;
+  end
+
+  c_irq_during_step: cover property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.trap_valid && u_pipe.trap_cause[31] && stepping[u_pipe.trap_ctx]);
+
 endmodule
 
 bind dkd_top dkd_top_chk u_top_chk (.*);

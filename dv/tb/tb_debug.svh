@@ -57,6 +57,15 @@
     debug_halts++;
   endtask
 
+  // once the program has ended the primary's last loop can hold the slot that the context needs,
+  // so the wait gives up then and halt_all takes the halt over
+  task automatic do_poll_halted(int c, output bit [31:0] halted);
+    bit [31:0] status = 0;
+    while (!status[0] && !end_seen) apb_read(dbg_reg(c, DBG_STATUS), status);
+    halted = {31'd0, status[0]};
+    if (status[0]) do_wait_halted(c);
+  endtask
+
   task automatic do_halt(int c);
     apb_write(dbg_reg(c, DBG_CTRL), 32'h1);
     do_wait_halted(c);
@@ -220,6 +229,7 @@
   // tests make hundreds of calls.
   typedef enum int {
     CMD_WAIT_HALTED,
+    CMD_POLL_HALTED,
     CMD_HALT,
     CMD_STOP,
     CMD_RESUME,
@@ -255,6 +265,7 @@
       result = 0;
       case (request.command)
         CMD_WAIT_HALTED: do_wait_halted(request.ctx, int'(request.a));
+        CMD_POLL_HALTED: do_poll_halted(request.ctx, result);
         CMD_HALT: do_halt(request.ctx);
         CMD_STOP: do_stop(request.ctx);
         CMD_RESUME: do_resume(request.ctx);
@@ -291,6 +302,12 @@
   task automatic dbg_wait_halted(int c, int polls = DBG_HALT_POLLS);
     bit [31:0] unused;
     debug_command(CMD_WAIT_HALTED, c, polls, 0, 0, unused);
+  endtask
+
+  task automatic dbg_poll_halted(int c, output bit halted);
+    bit [31:0] result;
+    debug_command(CMD_POLL_HALTED, c, 0, 0, 0, result);
+    halted = result[0];
   endtask
 
   task automatic dbg_halt(int c);
@@ -381,10 +398,12 @@
     put_packet(words, DBG_LOAD0, addi(9, 9, 1), OP_NOP, dkd_asm_pkg::mac(3'b000, 2'd0, 1'b0, 1'b0, 0, 5, 6),
                lw(10, 8, 4));
     put_packet(words, 32'h140, OP_NOP, OP_NOP, OP_NOP, sw(6, 8, 4));
-    put_packet(words, 32'h150, addi(12, 12, 2), OP_NOP, OP_NOP, beq(DBG_EXIT_REG, 0, rel(32'h150, DBG_LOOP0)));
-    put_packet(words, 32'h160, lui(28, 20'h80000), addi(29, 0, 1), OP_NOP, OP_NOP);
-    put_packet(words, 32'h170, OP_NOP, OP_NOP, OP_NOP, sw(29, 28, -16));
-    put_packet(words, 32'h180, OP_NOP, OP_NOP, OP_NOP, jal(0, rel(32'h180, 32'h180)));
+    // slot 3 is left free once a pass, because the secondary loops need it and the primary always wins it
+    put_packet(words, 32'h150, addi(12, 12, 2), OP_NOP, OP_NOP, OP_NOP);
+    put_packet(words, 32'h160, OP_NOP, OP_NOP, OP_NOP, beq(DBG_EXIT_REG, 0, rel(32'h160, DBG_LOOP0)));
+    put_packet(words, 32'h170, lui(28, 20'h80000), addi(29, 0, 1), OP_NOP, OP_NOP);
+    put_packet(words, 32'h180, OP_NOP, OP_NOP, OP_NOP, sw(29, 28, -16));
+    put_packet(words, 32'h190, OP_NOP, OP_NOP, OP_NOP, jal(0, rel(32'h190, 32'h190)));
 
     // context 1, whose four-operation packet splits around the primary
     put_packet(words, 32'h400, lui(8, 20'h22), addi(5, 0, 0), OP_NOP, OP_NOP);
@@ -423,10 +442,11 @@
     end
   endtask
 
-  // registers and accumulators are written over debug before a context starts, so the model knows them all
+  // registers and accumulators are written over debug before a context starts, so the model knows them all.
+  // x20 starts at 0, because any other value ends the loops after their first pass
   task automatic debug_start_context(int c, bit [31:0] pc);
     dbg_stop(c);
-    for (int r = 1; r < 32; r++) dbg_item_write(c, 16'(r), next_random(rng));
+    for (int r = 1; r < 32; r++) dbg_item_write(c, 16'(r), (r == DBG_EXIT_REG) ? 32'h0 : next_random(rng));
     for (int a = 0; a < 8; a++) dbg_item_write(c, SEL_ACC + 16'(a), next_random(rng));
     dbg_set_pc(c, pc);
     dbg_resume(c);
@@ -807,7 +827,7 @@
   endtask
 
   // debug traffic on the secondaries while the primary is timed: halts, register reads,
-  // steps and memory reads of the halted context's own data block (s0 of the random programs)
+  // steps and d-tcm reads of the halted context's own data block (s0 of the random programs)
   bit debug_traffic_on = 0;
   bit debug_traffic_busy = 0;
 
@@ -816,20 +836,29 @@
     bit [31:0] base;
     int c;
     int steps;
+    bit halted;
     debug_traffic_busy = 1;
     while (debug_traffic_on && !end_seen) begin
       repeat (100 + random_below(300)) tick();
       c = 1 + random_below(NCTX - 1);
       if (!debug_traffic_on || end_seen || iss.state[c] != ST_RUN || iss.retired[c] < 100) continue;
-      dbg_halt(c);
+      host_write(dbg_reg(c, DBG_CTRL), 32'h1);
+      dbg_poll_halted(c, halted);
+      if (!halted) continue;
       dbg_item_read(c, 16'd8, base);
       for (int i = 0; i < 3; i++) dbg_item_read(c, 16'(10 + random_below(8)), data);
       dbg_item_read(c, SEL_CSR + 16'(CSR_MEPC), data);
       dbg_item_read(c, SEL_CSR + 16'(CSR_MSTATUS), data);
       steps = random_below(4);
-      for (int s = 0; s < steps; s++) dbg_step(c);
+      for (int s = 0; s < steps && halted; s++) begin
+        host_write(dbg_reg(c, DBG_CTRL), 32'h4);
+        dbg_poll_halted(c, halted);
+        if (halted) debug_steps++;
+      end
+      if (!halted) continue;
+      // no i-tcm word here, because a primary that spins at full rate holds both banks and the read
+      // would wait for as long as it spins
       for (int i = 0; i < 4; i++) dbg_mem_read(base + 4 * random_below(512), data);
-      dbg_mem_read(32'h100 + 4 * random_below(256), data);
       dbg_resume(c);
     end
     debug_traffic_busy = 0;

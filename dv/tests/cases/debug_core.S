@@ -41,7 +41,8 @@ test_main:
   li32 s2, wp_word
 
 # halt the free context, give it a pc and a breakpoint, and start it
-  pkt "addi a0, x0, 1", nop, nop, "sw a0, DBG_CTRL(s0)"
+  pkt "addi a0, x0, 1"
+  pkt nop, nop, nop, "sw a0, DBG_CTRL(s0)"
   wait_halted
   li32 a0, target_start
   pkt nop, nop, nop, "sw a0, DBG_PC(s0)"
@@ -49,12 +50,14 @@ test_main:
   check_eq a1, target_start
   li32 a0, target_bp
   pkt nop, nop, nop, "sw a0, BP_ADDR0(s1)"
-  pkt "addi a0, x0, 2", nop, nop, "sw a0, BP_CTRL0(s1)"
-  pkt "addi a0, x0, 2", nop, nop, "sw a0, DBG_CTRL(s0)"
+  pkt "addi a0, x0, 2"
+  pkt nop, nop, nop, "sw a0, BP_CTRL0(s1)"
+  pkt nop, nop, nop, "sw a0, DBG_CTRL(s0)"
   expect_halt CAUSE_BP, target_bp
 
 # a step runs the breakpoint packet alone
-  pkt "addi a0, x0, 4", nop, nop, "sw a0, DBG_CTRL(s0)"
+  pkt "addi a0, x0, 4"
+  pkt nop, nop, nop, "sw a0, DBG_CTRL(s0)"
   expect_halt CAUSE_STEP, target_bp + 16
   pkt nop, nop, nop, "sw x0, BP_CTRL0(s1)"
 
@@ -62,14 +65,17 @@ test_main:
   pkt nop, nop, nop, "sw s2, WP_ADDR0(s1)"
   li32 a0, 0x202
   pkt nop, nop, nop, "sw a0, WP_CTRL0(s1)"
-  pkt "addi a0, x0, 2", nop, nop, "sw a0, DBG_CTRL(s0)"
+  pkt "addi a0, x0, 2"
+  pkt nop, nop, nop, "sw a0, DBG_CTRL(s0)"
   expect_halt CAUSE_WP, target_wp
   pkt nop, nop, nop, "lw a1, 0(s2)"
   check_eq a1, 0x0BADF00D
 
 # the first packet after a resume skips the watchpoint, then ebreak halts
-  pkt "addi a0, x0, 1", nop, nop, "sw a0, DBG_CFG(s0)"
-  pkt "addi a0, x0, 2", nop, nop, "sw a0, DBG_CTRL(s0)"
+  pkt "addi a0, x0, 1"
+  pkt nop, nop, nop, "sw a0, DBG_CFG(s0)"
+  pkt "addi a0, x0, 2"
+  pkt nop, nop, nop, "sw a0, DBG_CTRL(s0)"
   expect_halt CAUSE_EBREAK, target_ebreak
   pkt nop, nop, nop, "lw a1, 0(s2)"
   check_eq a1, 0x55
@@ -77,7 +83,8 @@ test_main:
 # past the ebreak, the context sleeps and a request halts it
   li32 a0, target_sleep
   pkt nop, nop, nop, "sw a0, DBG_PC(s0)"
-  pkt "addi a0, x0, 2", nop, nop, "sw a0, DBG_CTRL(s0)"
+  pkt "addi a0, x0, 2"
+  pkt nop, nop, nop, "sw a0, DBG_CTRL(s0)"
   pkt nop, nop, nop, "sw x0, WP_CTRL0(s1)"
   li32 s3, DKD_SYS_BASE + DKD_SR_CTX_STATE
 .Lsleep_wait:
@@ -86,7 +93,8 @@ test_main:
   pkt "andi a0, a0, 7"
   pkt "addi a1, a0, -3"
   pkt nop, nop, nop, "bne a1, x0, .Lsleep_wait"
-  pkt "addi a0, x0, 1", nop, nop, "sw a0, DBG_CTRL(s0)"
+  pkt "addi a0, x0, 1"
+  pkt nop, nop, nop, "sw a0, DBG_CTRL(s0)"
   expect_halt CAUSE_REQ, target_sleep + 16
   pkt nop, nop, nop, "jal x0, test_pass"
 
