@@ -191,22 +191,18 @@ found by a test, a proof or by reading.
 - No test takes every D-cache MSHR at once. The cover point `c_mshr_full`
   stays unhit in the load/store unit testbench and is left out of
   `dv/cover_points.txt`.
-- The `debug_core` program, in which context 0 halts, steps and watches
-  context 1 through core stores to the debug registers, ends on its watchdog:
-  context 1 never shows halted after the first halt request. The cause is not
-  found. The debug register block passes its unit testbench, but packet step,
-  breakpoints, watchpoints, EBREAK halts and register access have no passing
-  top-level test, and the corner case of an interrupt during a packet step is
-  not covered.
-- A halt request to a running context, over APB or through a core store, is
-  never taken, and a breakpoint never halts its context, so `debug_halt`,
-  `debug_break`, `debug_watch`, `debug_step_irq`, `isolation_debug` and
-  `debug_core` fail and are listed as known. A debug memory read never
-  completes (`debug_mem`). Packet step, watchpoints, EBREAK halts and register
-  access of a halted context therefore have no passing top-level test, and the
-  corner case of an interrupt during a packet step is not covered. Halting and
-  resuming a free context and the debug registers themselves work
-  (`debug_reset`, the system register unit testbench).
+- `debug_mem` fails and is listed as known. The top checker requires the
+  strobes of a device write to fill the byte lanes of its size, but a debug
+  word write with partial byte enables is sent as one 4-byte write with only
+  those strobes set.
+- A halt or step of a secondary is taken only once its partly issued packet
+  has finished, and that packet needs slots the primary leaves free. A primary
+  that takes the same slot every cycle, such as a one-packet loop with a load,
+  store or branch, therefore holds such a halt off for as long as it runs.
+  Likewise a debug read or write of an I-TCM word waits, with `pready` low,
+  while the primary fetches from its bank every cycle. The debug tests give
+  the primary loops that leave slot 3 and each I-TCM bank free at times, and
+  the debug traffic of `isolation_debug` reads D-TCM words only.
 - In `target_irq_sec_miss` and `target_irq_pri_miss` the secondaries keep at
   most two read IDs outstanding at once, where the tests require five, so
   review case R11 is covered only by the AXI master's unit testbench, which
@@ -273,8 +269,8 @@ found by a test, a proof or by reading.
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
 - CI runs `make lint test elab` and the mutants of the units listed in
-  `dv/mutants_enabled.txt`. Every unit now runs at the top level, but the
-  debug and D-cache tests above still fail, so `make coverage` and
+  `dv/mutants_enabled.txt`. Every unit now runs at the top level, but
+  `debug_mem` and the D-cache tests above still fail, so `make coverage` and
   `make formal` run outside CI until they pass. The scheduler's three mutant
   rows are the only ones drawn in the units added in this release, and the
   I-cache, D-cache, MPU and debug have none yet.
