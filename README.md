@@ -115,14 +115,14 @@ measured it. The targets are the customer's requirements.
 | --- | --- | --- | --- |
 | Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, and `dcache_lock` and `dcache_lock_bp` since the model applies cacheable stores at their drain, run on their own | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 59,432 cells after flattening | `make lint elab` |
+| Lint and elaboration | clean | clean, 59,480 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
-| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
-| Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 7 to 9 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
+| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
+| Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
-| Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
+| Slot utilization, FIR primary and three control secondaries | at least 70% | 92.8% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
 | The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
@@ -234,9 +234,11 @@ found by a test, a proof or by reading.
   (`make synth`, before the I-cache was added). The worst paths run from the
   scheduler's ready queue through the trap unit's event decision and the
   flush into the merge arbiters, and back into the trap unit's divide
-  tracking. The scheduler inputs of the trap unit and the flush into the merge
-  are not registered yet. The pipeline unit alone and the full top with the
-  I-cache have not been synthesized.
+  tracking. The wake and the scheduler local interrupt are now registered in
+  the trap unit and the merge unit takes the flush from registers, which
+  leaves 187.4 ps of slack on those register paths in a synthesis of the
+  three units together (see the synthesis notes). The pipeline unit alone and
+  the full top with these changes and the I-cache have not been synthesized.
 - The fetch unit misses 2500 ps by 2.1 ps at the slow corner after synthesis
   since the I-cache was added. The path runs from `primary_ctx` through the
   choice of port S, the lookup of its predictor half and the return-stack push
