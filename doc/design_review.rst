@@ -70,7 +70,7 @@ that none does yet.
      - The first handler packet needs slot 3 for a jump, and the primary's device read queues behind secondaries.
      - target missed
      - Vectors are four packets apart. The primary's device reads have their own read ID and the first claim on AR.
-     - ``target_irq_pri``, ``target_irq_pri_bp``, ``target_irq_sec``, ``target_irq_sec_bp``, ``review_r15_arstall``, ``unit/axi_master``, and under D-cache misses on every refill ID ``target_irq_pri_miss``, ``target_irq_sec_miss``, which are known failures because the secondaries reach only two read IDs at once
+     - ``target_irq_pri``, ``target_irq_pri_bp``, ``target_irq_sec``, ``target_irq_sec_bp``, ``review_r15_arstall``, ``unit/axi_master``, and with five read IDs outstanding during the measurement ``target_irq_pri_miss``, ``target_irq_sec_miss``
    * - R12
      - A displaced secondary divide restarts from scratch and never finishes under a periodic primary divide.
      - hang

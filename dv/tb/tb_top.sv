@@ -394,10 +394,15 @@ module tb_top;
     end
   end
 
-  // read ids outstanding at once on the master port
+  // read ids outstanding at once on the master port, the peak taken only
+  // while an interrupt latency is measured
   int reads_open[8];
+  int read_ids_open = 0;
   int read_ids_peak = 0;
+  int window_peak = 0;
+  int loaded_interrupts = 0;
   int min_read_ids = 0;
+  bit latency_measuring = 0;
 
   always @(posedge clk) begin
     int open_ids;
@@ -407,7 +412,8 @@ module tb_top;
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_open[m_axi_rid]--;
       open_ids = 0;
       foreach (reads_open[i]) if (reads_open[i] > 0) open_ids++;
-      if (open_ids > read_ids_peak) read_ids_peak = open_ids;
+      read_ids_open = open_ids;
+      if (latency_measuring && open_ids > window_peak) window_peak = open_ids;
     end
   end
 
@@ -868,10 +874,11 @@ module tb_top;
       if (flag_writes == 0) dkd_tb_pkg::fail("no device flag write seen");
     end
     if (min_read_ids > 0) begin
-      $display("read ids outstanding at once: at most %0d (required %0d)", read_ids_peak, min_read_ids);
+      $display("read ids outstanding at once during latency measurements: at most %0d (required %0d), reached by %0d interrupts",
+               read_ids_peak, min_read_ids, loaded_interrupts);
       if (read_ids_peak < min_read_ids)
-        dkd_tb_pkg::fail($sformatf("at most %0d read ids were outstanding at once, %0d required", read_ids_peak,
-                                   min_read_ids));
+        dkd_tb_pkg::fail($sformatf("at most %0d read ids were outstanding at once during a latency measurement, %0d required",
+                                   read_ids_peak, min_read_ids));
     end
     if (u_dma.errors + u_apb.errors + u_irq.errors != 0)
       dkd_tb_pkg::fail($sformatf("bus models reported %0d errors", u_dma.errors + u_apb.errors + u_irq.errors));
@@ -1466,10 +1473,20 @@ module tb_top;
         waited++;
       end
       repeat (20 + random_below(60)) tick();
+
+      // with +min_read_ids the pulse waits for that many read ids in flight
+      waited = 0;
+      while (read_ids_open < min_read_ids && waited < 2000 && !end_seen) begin
+        tick();
+        waited++;
+      end
       if (end_seen) break;
+
       asleep = (iss.state[latency_ctx] == latency_state);
       first = `MERGE_WAIT.first_issue_cycles[latency_ctx].size();
       sample_cycle = -1;
+      window_peak = 0;
+      latency_measuring = 1;
       u_irq.set_level(latency_source, 1'b1);
       repeat (3) tick();
       u_irq.set_level(latency_source, 1'b0);
@@ -1478,6 +1495,7 @@ module tb_top;
         tick();
         waited++;
       end
+      latency_measuring = 0;
       if (`MERGE_WAIT.first_issue_cycles[latency_ctx].size() == first || sample_cycle < 0) begin
         dkd_tb_pkg::fail($sformatf("interrupt %0d on source %0d: no handler packet on context %0d", i,
                                    latency_source, latency_ctx));
@@ -1496,6 +1514,8 @@ module tb_top;
         latency_worst_at = sample_cycle;
       end
       if (latency < latency_best) latency_best = latency;
+      if (window_peak > read_ids_peak) read_ids_peak = window_peak;
+      if (min_read_ids > 0 && window_peak >= min_read_ids) loaded_interrupts++;
       latency_taken++;
     end
   endtask

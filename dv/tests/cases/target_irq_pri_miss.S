@@ -2,19 +2,19 @@
 
   test_begin
 
-.equ FIR_ITERATIONS, 700
+.equ FIR_ITERATIONS, 2000
 .equ CFG_EDGE5_CTX0, 1 | DKD_INTC_EDGE | DKD_INTC_EN
 
 # the testbench starts contexts 1, 2 and 3 at 0x100, 0x200 and 0x300 and
 # pulses edge source 5 while the primary runs its fir loop. The secondaries
-# miss in the D-cache and read devices all the time
+# miss in both caches and read devices all the time
   .section .text.boot, "ax"
   .balign 256
-  pkt nop, nop, nop, "jal x0, miss_main"
+  pkt "addi s5, x0, 0", nop, nop, "jal x0, miss_main"
   .balign 256
-  pkt nop, nop, nop, "jal x0, miss_main"
+  pkt "addi s5, x0, 0", nop, nop, "jal x0, miss_main"
   .balign 256
-  pkt nop, nop, nop, "jal x0, miss_main"
+  pkt "addi s5, x0, 0", nop, nop, "jal x0, miss_main"
 
 # direct mode, so every entry lands on the one-operation packet at the handler
   .text

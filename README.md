@@ -118,8 +118,9 @@ measured it. The targets are the customer's requirements.
 | Lint and elaboration | clean | clean, 59,432 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
-| Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
-| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
+| Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
+| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
+| AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5, during 22 of 24 interrupts on a secondary and 14 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 7 to 9 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.1% | `make test` (`target_util_mix`) |
@@ -214,10 +215,11 @@ found by a test, a proof or by reading.
   corner case of an interrupt during a packet step is not covered. Halting and
   resuming a free context and the debug registers themselves work
   (`debug_reset`, the system register unit testbench).
-- In `target_irq_sec_miss` and `target_irq_pri_miss` the secondaries keep at
-  most two read IDs outstanding at once, where the tests require five, so
-  review case R11 is covered only by the AXI master's unit testbench, which
-  has all eight read IDs outstanding.
+- A context keeps at most three AXI read IDs busy at once, so
+  `target_irq_sec_miss` reaches five read IDs only because the primary joins
+  the two busy secondaries and misses in both caches itself. No top-level test
+  has more than five read IDs outstanding at once, and all eight are reached
+  only in the AXI master's unit testbench.
 - The model accepts a requested halt after at most six more retired packets,
   a bound that the specification does not state. A halt that a program
   requests through the system registers and releases again is not checked at
