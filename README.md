@@ -113,7 +113,7 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, run on their own | `make test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, and `dcache_lock` and `dcache_lock_bp` since the model applies cacheable stores at their drain, run on their own | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
 | Lint and elaboration | clean | clean, 59,432 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
@@ -134,7 +134,7 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | -2.1 ps (fetch, missed) to 1383 ps | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC), before the I-cache | `make synth` |
-| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1227.6 ps, hold 14.0 ps (WC) and -0.1 to 0 ps (BC) | `make pnr-dkd_axi_slave` |
+| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
@@ -168,13 +168,6 @@ found by a test, a proof or by reading.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
   error, or a D-cache error that meets a device write error while another
   D-cache error waits, loses its `BUSERR` bit and address.
-- `dcache_lock` and its backpressure run fail against the model and are listed
-  as known. Context 1 reads the cacheable lock as 1 with LR.W while the model
-  expects 0. The model applies another context's cacheable store when it
-  commits, while the specification makes it visible when it drains, so the
-  unlock store of context 0 can still be in its store buffer. The model does
-  not yet accept the old or the new value of a cacheable word while a store to
-  it waits to drain, as it does for the D-TCM.
 - No directed test resets the complex with D-cache fills and write-backs
   outstanding, and no directed test injects an error on a write-back.
 - An error on the write-back of a victim sets the `BUSERR` bit of context 0,
@@ -240,10 +233,9 @@ found by a test, a proof or by reading.
 - The MPU check of a load or store follows the EX1 address adder in the same
   cycle (about 2 ns at the slow corner before placement), with no synthesis
   figure yet.
-- `make pnr` has not passed. The AXI slave routes with no DRC violation and
-  1227.6 ps of setup slack, but one register path misses hold at the BC corner
-  by less than 0.1 ps. The system register block was stopped in detailed
-  routing after 51 minutes, and the other units were not run.
+- `make pnr` has not passed as a whole. The AXI slave routes and passes its
+  checks (`make pnr-dkd_axi_slave`), the system register block was stopped in
+  detailed routing after 51 minutes, and the other units were not run.
 - The full top misses 2500 ps at the WC corner after synthesis by 572.4 ps
   (`make synth`, before the I-cache was added). The worst paths run from the
   scheduler's ready queue through the trap unit's event decision and the
