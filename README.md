@@ -120,7 +120,7 @@ measured it. The targets are the customer's requirements.
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
-| AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5, during 22 of 24 interrupts on a secondary and 14 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
+| AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.8% | `make test` (`target_util_mix`) |
