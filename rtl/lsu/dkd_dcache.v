@@ -203,6 +203,7 @@ module dkd_dcache (
   reg [SetW-1:0] clash_set;
   reg [WayW-1:0] clash_way;
   wire clash;
+  wire cmo_line_in_eb;
   reg alloc_valid;
   reg [MshrW-1:0] alloc_id;
   reg [WayW-1:0] alloc_way;
@@ -680,7 +681,8 @@ module dkd_dcache (
           end
         end
         default: begin
-          // clean, invalidate or flush one line
+          // clean, invalidate or flush one line. a line whose write-back is
+          // unanswered retries, also when it is no longer in the cache
           if (line_busy) begin
             if (line_finishing) begin
               op_state_next[c2_ctx_reg*3+:3] = OpAsk;
@@ -688,6 +690,8 @@ module dkd_dcache (
               op_state_next[c2_ctx_reg*3+:3] = OpMshr;
               op_mshr_next[c2_ctx_reg*MshrW+:MshrW] = line_mshr;
             end
+          end else if (cmo_line_in_eb) begin
+            op_state_next[c2_ctx_reg*3+:3] = OpAsk;
           end else if (!c2_hit) begin
             op_state_next[c2_ctx_reg*3+:3] = OpDone;
           end else if (op_kind == `DKD_DC_RQ_INVAL) begin
@@ -889,6 +893,8 @@ module dkd_dcache (
       .clash_set       (clash_set),
       .clash_way       (clash_way),
       .clash           (clash),
+      .cmo_line        (c2_line),
+      .cmo_line_in_eb  (cmo_line_in_eb),
       .wb_busy         (wb_busy),
       .dc_rd_valid     (dc_rd_valid),
       .dc_rd_ready     (dc_rd_ready),

@@ -44,6 +44,8 @@ module dkd_mshr (
     input  wire [ `DKD_DC_SET_W-1:0] clash_set,
     input  wire [ `DKD_DC_WAY_W-1:0] clash_way,
     output wire                      clash,
+    input  wire [`DKD_DC_LINE_W-1:0] cmo_line,
+    output wire                      cmo_line_in_eb,
     output wire [     `DKD_NCTX-1:0] wb_busy,
 
     // axi master
@@ -266,6 +268,19 @@ module dkd_mshr (
 
   assign clash   = clash_any;
   assign wb_busy = busy_ctx;
+
+  // line of a cmo by address with an unanswered write-back
+  reg cmo_hold;
+  always @* begin
+    cmo_hold = 1'b0;
+    for (i = 0; i < Ebs; i = i + 1) begin
+      if (eb_state_reg[i*2+:2] != EbFree && eb_line_reg[i*LineW+:LineW] == cmo_line) begin
+        cmo_hold = 1'b1;
+      end
+    end
+  end
+
+  assign cmo_line_in_eb = cmo_hold;
 
   // write-back send, lowest entry first, held until taken
   reg send_lock_reg;

@@ -11,6 +11,7 @@ module tb_dcache;
   localparam int WAY_STRIDE = 8192;
   localparam int OPS_PER_CONTEXT = 3000;
   localparam int WATCHDOG = 400000;
+  localparam int WRITEBACK_AGE = 256;
 
   // request kinds of rq_kind, in the order of the port table
   localparam bit [2:0] RQ_LOAD = 3'd0;
@@ -142,10 +143,14 @@ module tb_dcache;
     return (limit == 0) ? 0 : next_random(rng) % limit;
   endfunction
 
-  // inputs change just after a rising edge, outputs are sampled at the falling edge
+  // inputs change with blocking writes a little after the rising edge, and outputs
+  // are sampled at the falling edge. Verilator commits nonblocking writes in source
+  // order, not in the order they ran, so a request dropped and raised again in one
+  // step by two calls of a task could be left low
   task automatic tick();
     realtime start = $realtime;
     do @(posedge clk); while ($realtime == start);
+    #0.1;
   endtask
 
   task automatic sample();
@@ -232,17 +237,22 @@ module tb_dcache;
   int rd_ready_pct = 70;
   int wb_ready_pct = 60;
   int latency_max = 30;
+  int latency_min = 0;
+  int wb_latency_min = 0;
   int refills = 0;
   int writebacks = 0;
   int refill_errors = 0;
   int writeback_errors = 0;
   int max_mshrs = 0;
+  int full_waits = 0;
+  int line_refills[bit [25:0]];
 
   always @(posedge clk) begin
     bit [511:0] line;
     bit [25:0] index;
     int busy;
     int pick;
+    bit [31:0] expected;
     if (!rst_n) begin
       dc_rd_ready <= 0;
       dc_wb_ready <= 0;
@@ -253,6 +263,13 @@ module tb_dcache;
       foreach (wb_busy_tag[t]) wb_busy_tag[t] = 0;
       wb_unanswered.delete();
     end else begin
+      // a cmo by address completes only when no write-back of its line is unanswered
+      for (int c = 0; c < NCTX; c++)
+        if (rq_done[c] && rq_valid[c] && rq_kind[3*c+:3] inside {RQ_CLEAN, RQ_INVAL, RQ_FLUSH} &&
+            writeback_unanswered(rq_addr[32*c+:32]))
+          fail($sformatf("ctx %0d cache operation %0d on %08x done while its write-back is unanswered", c,
+                         rq_kind[3*c+:3], rq_addr[32*c+:32]));
+
       // refill read requests
       if (dc_rd_valid && dc_rd_ready) begin
         index = dc_rd_addr[31:6];
@@ -269,16 +286,22 @@ module tb_dcache;
         if (busy > max_mshrs) max_mshrs = busy;
         for (int b = 0; b < 4; b++) begin
           beat_t beat;
-          beat.ready_at = cycle + 2 + random_below(latency_max) + b;
+          beat.ready_at = cycle + 2 + latency_min + random_below(latency_max) + b;
           beat.id = {1'b0, dc_rd_mshr};
           beat.index = 2'(b);
           for (int w = 0; w < 4; w++) beat.data[32*w+:32] = bus_word(dc_rd_addr + 16 * b + 4 * w);
           beat.err = refill_error_line.exists(index);
           beats.push_back(beat);
         end
+        line_refills[index] = line_refills.exists(index) ? line_refills[index] + 1 : 1;
         refills++;
       end
       dc_rd_ready <= (random_below(100) < rd_ready_pct);
+
+      // drains held while every mshr has a refill on the bus
+      busy = 0;
+      foreach (mshr_busy[m]) busy += mshr_busy[m];
+      if (busy == 4 && sd_valid != 0) full_waits++;
 
       // one beat a cycle, any id whose next beat is due
       line_beat_valid <= 0;
@@ -309,14 +332,16 @@ module tb_dcache;
         for (int t = 0; t < 4; t++)
           if (wb_busy_tag[t] && wb_line[t] == dc_wb_addr)
             fail($sformatf("second write-back of %08x before the first is answered", dc_wb_addr));
+        // a store can write the line after its write-back has read it and before
+        // the bus takes it, so the data may be as old as that read
         for (int w = 0; w < 16; w++)
-          if (dc_wb_data[32*w+:32] != latest_word(dc_wb_addr + 4 * w))
+          if (!load_ok(dc_wb_addr + 4 * w, cycle - WRITEBACK_AGE, dc_wb_data[32*w+:32], expected))
             fail($sformatf("write-back of %08x word %0d: %08x, model %08x", dc_wb_addr, w, dc_wb_data[32*w+:32],
-                           latest_word(dc_wb_addr + 4 * w)));
+                           expected));
         wb_busy_tag[dc_wb_tag] = 1;
         wb_line[dc_wb_tag] = dc_wb_addr;
         wb_data[dc_wb_tag] = dc_wb_data;
-        wb_ready_at[dc_wb_tag] = cycle + 2 + random_below(latency_max);
+        wb_ready_at[dc_wb_tag] = cycle + 2 + wb_latency_min + random_below(latency_max);
         wb_unanswered[index] = wb_unanswered.exists(index) ? wb_unanswered[index] + 1 : 1;
         writebacks++;
       end
@@ -348,20 +373,40 @@ module tb_dcache;
   typedef struct {
     int ctx;
     bit [31:0] addr;
+    longint cycle;
   } error_t;
   error_t errors_due[$];
   int errors_seen = 0;
+  bit reported_at[longint];
+  int reports_lost = 0;
 
   function automatic void expect_error(int ctx, bit [31:0] addr);
     error_t e;
     e.ctx = ctx;
     e.addr = addr;
+    e.cycle = cycle;
     errors_due.push_back(e);
+  endfunction
+
+  // a dropped drain whose cycle carried another error report loses its own,
+  // because the cache has one error port. Errors due at due_by or later
+  // are kept
+  function automatic void settle_errors(longint due_by);
+    error_t left[$];
+    foreach (errors_due[i]) begin
+      if (errors_due[i].ctx >= 0 && reported_at.exists(errors_due[i].cycle)) reports_lost++;
+      else if (errors_due[i].cycle < due_by)
+        fail($sformatf("bus error for context %0d address %08x at cycle %0d never reported", errors_due[i].ctx,
+                       errors_due[i].addr, errors_due[i].cycle));
+      else left.push_back(errors_due[i]);
+    end
+    errors_due = left;
   endfunction
 
   always @(posedge clk) begin
     bit found;
     if (rst_n && err_valid) begin
+      reported_at[cycle] = 1;
       found = 0;
       foreach (errors_due[i])
         if (errors_due[i].addr == err_addr && (errors_due[i].ctx < 0 || errors_due[i].ctx == err_ctx)) begin
@@ -420,6 +465,10 @@ module tb_dcache;
     loads_checked++;
   endtask
 
+  // an operation cut short by a reset is not checked
+  int unsigned resets = 0;
+  longint last_reset = 0;
+
   // what each context waits for, for the watchdog
   string waiting[NCTX];
   string storing[NCTX];
@@ -427,17 +476,17 @@ module tb_dcache;
   // a queued operation of context c, held until done
   task automatic queued(int c, bit [2:0] kind, bit [31:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                         output bit fault);
-    rq_valid[c] <= 1;
-    rq_kind[3*c+:3] <= kind;
-    rq_addr[32*c+:32] <= addr;
-    rq_wdata[32*c+:32] <= wdata;
+    rq_valid[c] = 1;
+    rq_kind[3*c+:3] = kind;
+    rq_addr[32*c+:32] = addr;
+    rq_wdata[32*c+:32] = wdata;
     waiting[c] = $sformatf("queued kind %0d at %08x since cycle %0d", kind, addr, cycle);
     do sample(); while (!rq_done[c] && rst_n);
     waiting[c] = "";
     rdata = rq_rdata[32*c+:32];
     fault = rq_fault[c];
     tick();
-    rq_valid[c] <= 0;
+    rq_valid[c] = 0;
     queued_ops++;
   endtask
 
@@ -446,23 +495,24 @@ module tb_dcache;
     bit fault;
     bit granted = 0;
     longint start = cycle;
+    int unsigned generation = resets;
     if (!reserve && random_below(4) != 0) begin
       lookup_port.get(1);
       tick();
-      lk_valid <= 1;
-      lk_ctx <= 2'(c);
-      lk_addr <= addr;
+      lk_valid = 1;
+      lk_ctx = 2'(c);
+      lk_addr = addr;
       sample();
       granted = lk_gnt;
       tick();
-      lk_valid <= 0;
+      lk_valid = 0;
       lookup_port.put(1);
       if (granted) begin
         sample();
         rdata = lk_rdata;
         fault = !lk_hit;
         tick();
-        if (!fault) begin
+        if (!fault && generation == resets) begin
           check_load(c, addr, start, rdata, 1'b0);
           lookup_hits++;
           return;
@@ -470,6 +520,7 @@ module tb_dcache;
       end
     end
     queued(c, RQ_LOAD, addr, 32'h0, rdata, fault);
+    if (generation != resets) return;
     check_load(c, addr, start, rdata, fault);
     if (reserve && !fault) begin
       resv_valid[c] = 1;
@@ -480,21 +531,24 @@ module tb_dcache;
   task automatic store(int c, bit [31:0] addr, bit [31:0] data, bit [3:0] strb);
     bit [31:0] merged;
     bit dropped;
-    sd_valid[c] <= 1;
-    sd_addr[32*c+:32] <= addr;
-    sd_data[32*c+:32] <= data;
-    sd_strb[4*c+:4] <= strb;
+    int unsigned generation = resets;
+    sd_valid[c] = 1;
+    sd_addr[32*c+:32] = addr;
+    sd_data[32*c+:32] = data;
+    sd_strb[4*c+:4] = strb;
     storing[c] = $sformatf("store to %08x since cycle %0d", addr, cycle);
     do sample(); while (!sd_done[c] && !sd_drop[c] && rst_n);
     storing[c] = "";
     dropped = sd_drop[c];
     if (sd_done[c] && sd_drop[c]) fail($sformatf("ctx %0d store to %08x both done and dropped", c, addr));
+
+    // the drop is reported at the coming edge, so the error is expected before it
+    if (dropped && rst_n) expect_error(c, addr);
     tick();
-    sd_valid[c] <= 0;
-    if (!rst_n) return;
+    sd_valid[c] = 0;
+    if (generation != resets) return;
     if (dropped) begin
       if (!refill_error_line.exists(addr[31:6])) fail($sformatf("ctx %0d store to %08x dropped", c, addr));
-      expect_error(c, addr);
       stores_dropped++;
       return;
     end
@@ -512,7 +566,9 @@ module tb_dcache;
     bit [31:0] rdata;
     bit fault;
     bit held = resv_valid[c] && resv_addr[c][31:4] == addr[31:4];
+    int unsigned generation = resets;
     queued(c, RQ_SC, addr, data, rdata, fault);
+    if (generation != resets) return;
     if (rdata == 0) begin
       if (!held) fail($sformatf("ctx %0d sc.w to %08x succeeded without its reservation", c, addr));
       set_latest(addr, data);
@@ -528,7 +584,9 @@ module tb_dcache;
   task automatic cache_op(int c, bit [2:0] kind, bit [31:0] addr);
     bit [31:0] rdata;
     bit fault;
+    int unsigned generation = resets;
     queued(c, kind, addr, 32'h0, rdata, fault);
+    if (generation != resets) return;
     if (fault) fail($sformatf("ctx %0d cache operation %0d on %08x faulted", c, kind, addr));
     if (kind == RQ_INVAL)
       for (int w = 0; w < 16; w++) set_latest({addr[31:6], 6'd0} + 4 * w, bus_word({addr[31:6], 6'd0} + 4 * w));
@@ -597,6 +655,95 @@ module tb_dcache;
     end
   endtask
 
+  function automatic bit [31:0] line_at(int tag, int set);
+    return CACHE_BASE + WAY_STRIDE * tag + SET_STRIDE * set;
+  endfunction
+
+  function automatic bit writeback_unanswered(bit [31:0] addr);
+    return wb_unanswered.exists(addr[31:6]) && wb_unanswered[addr[31:6]] != 0;
+  endfunction
+
+  // directed sequences on sets that the random traffic leaves alone
+  int writeback_races = 0;
+
+  task automatic wait_all_mshrs();
+    int guard = 0;
+    while (!(mshr_busy[0] && mshr_busy[1] && mshr_busy[2] && mshr_busy[3]) && guard < 2000) begin
+      tick();
+      guard++;
+    end
+    if (guard >= 2000) fail("the four refills were never outstanding at once");
+  endtask
+
+  // four misses on four sets take every mshr, then a drain of each context misses
+  task automatic mshr_full_sequence();
+    int waits_before = full_waits;
+    latency_min = 150;
+    fork
+      load(0, line_at(0, 100), 1'b0);
+      load(1, line_at(1, 101) + 4, 1'b0);
+      load(2, line_at(2, 102) + 8, 1'b0);
+      load(3, line_at(3, 103) + 12, 1'b0);
+      begin
+        wait_all_mshrs();
+        fork
+          store(0, line_at(0, 104), 32'h600D_0000, 4'hF);
+          store(1, line_at(1, 105) + 4, 32'h600D_0001, 4'hF);
+          store(2, line_at(2, 106) + 8, 32'h600D_0002, 4'hC);
+          store(3, line_at(3, 107) + 12, 32'h600D_0003, 4'h3);
+        join
+      end
+    join
+    latency_min = 0;
+    if (full_waits == waits_before) fail("no drain waited while every mshr was busy");
+  endtask
+
+  // every context misses on one line while a drain of context 0 misses on it too
+  task automatic same_line_sequence();
+    bit [31:0] line = line_at(1, 110);
+    latency_min = 40;
+    fork
+      load(0, line, 1'b0);
+      load(1, line + 4, 1'b0);
+      load(2, line + 8, 1'b0);
+      load(3, line + 12, 1'b0);
+      store(0, line + 60, 32'h5A5A_1234, 4'hF);
+    join
+    latency_min = 0;
+    if (line_refills[line[31:6]] != 1)
+      fail($sformatf("%0d refills of %08x for misses that should share one", line_refills[line[31:6]], line));
+  endtask
+
+  // a set of dirty lines, one of them evicted and read again while its
+  // write-back is held unanswered
+  task automatic eviction_race_sequence();
+    bit [31:0] addr;
+    int races_before = writeback_races;
+    wb_latency_min = 200;
+    for (int t = 0; t < 4; t++) store(0, line_at(t, 120) + 4 * t, 32'hE000_0000 + t, 4'hF);
+    load(1, line_at(4, 120), 1'b0);
+    for (int t = 0; t < 4; t++) begin
+      addr = line_at(t, 120) + 4 * t;
+      if (writeback_unanswered(addr)) writeback_races++;
+      load(2, addr, 1'b0);
+    end
+    wb_latency_min = 0;
+    drain_bus();
+    if (writeback_races == races_before) fail("no load met the unanswered write-back of its line");
+  endtask
+
+  // a dirty line whose write-back after an eviction is answered with an error
+  task automatic eviction_error_sequence();
+    bit [31:0] bad = line_at(24, 121);
+    int errors_before = writeback_errors;
+    writeback_error_line[bad[31:6]] = 1;
+    store(3, bad + 8, 32'h0BAD_0BAD, 4'hF);
+    for (int t = 0; t < 8; t++) load(3, line_at(t, 121) + 4 * t, 1'b0);
+    drain_bus();
+    if (writeback_errors == errors_before) fail("the eviction of a dirty line got no write-back error");
+    for (int w = 0; w < 16; w++) set_latest(bad + 4 * w, bus_word(bad + 4 * w));
+  endtask
+
   task automatic run_round(int count);
     fork
       context_traffic(0, count);
@@ -607,12 +754,14 @@ module tb_dcache;
   endtask
 
   task automatic reset_dut(int cycles);
-    rst_n <= 0;
-    lk_valid <= 0;
-    rq_valid <= 0;
-    sd_valid <= 0;
+    resets++;
+    last_reset = cycle;
+    rst_n = 0;
+    lk_valid = 0;
+    rq_valid = 0;
+    sd_valid = 0;
     repeat (cycles) tick();
-    rst_n <= 1;
+    rst_n = 1;
   endtask
 
   initial begin
@@ -682,6 +831,25 @@ module tb_dcache;
       for (int w = 0; w < 16; w++) set_latest(line + 4 * w, bus_word(line + 4 * w));
     end
     run_round(OPS_PER_CONTEXT / 6);
+    drain_bus();
+
+    // mshr full, misses on one line, an eviction racing the refill of its line
+    // and an error on the write-back of a victim
+    rd_ready_pct = 100;
+    wb_ready_pct = 100;
+    latency_max = 4;
+    phase = "mshr full";
+    mshr_full_sequence();
+    phase = "misses on one line";
+    same_line_sequence();
+    phase = "eviction racing a refill";
+    eviction_race_sequence();
+    phase = "write-back error on an eviction";
+    eviction_error_sequence();
+    flush_and_compare(2);
+    rd_ready_pct = 40;
+    wb_ready_pct = 30;
+    latency_max = 60;
 
     // reset in the middle of traffic drops every dirty line
     phase = "reset under traffic";
@@ -694,15 +862,16 @@ module tb_dcache;
     join_any
     disable fork;
     lookup_port = new(1);
-    lk_valid <= 0;
-    rq_valid <= 0;
-    sd_valid <= 0;
+    lk_valid = 0;
+    rq_valid = 0;
+    sd_valid = 0;
     if (!rst_n) begin
       tick();
-      rst_n <= 1;
+      rst_n = 1;
     end
     foreach (cw_expected[c]) cw_expected[c] = 0;
     foreach (resv_valid[c]) resv_valid[c] = 0;
+    settle_errors(last_reset - 2);
     errors_due.delete();
     latest.delete();
     history.delete();
@@ -715,14 +884,17 @@ module tb_dcache;
     run_round(OPS_PER_CONTEXT / 6);
     flush_and_compare(3);
 
-    if (errors_due.size() != 0)
-      fail($sformatf("%0d bus errors never reported, first for %08x", errors_due.size(), errors_due[0].addr));
+    drain_bus();
+    settle_errors(cycle);
     foreach (cw_expected[c])
       if (cw_expected[c] != 0) fail($sformatf("ctx %0d: %0d stores done without a cache write report", c, cw_expected[c]));
     $display("dcache: %0d loads checked (%0d lookup hits), %0d queued operations, %0d stores, %0d dropped, %0d sc.w written, %0d cache operations",
              loads_checked, lookup_hits, queued_ops, stores_done, stores_dropped, sc_success, cmo_done);
     $display("dcache: %0d refills, %0d write-backs, %0d refill errors, %0d write-back errors, %0d errors reported, at most %0d refills outstanding",
              refills, writebacks, refill_errors, writeback_errors, errors_seen, max_mshrs);
+    $display("dcache: %0d cycles of drains waiting with every mshr busy, %0d loads behind the write-back of their line",
+             full_waits, writeback_races);
+    $display("dcache: %0d dropped drains unreported beside another error report", reports_lost);
     if (max_mshrs < 4) fail($sformatf("at most %0d refills were outstanding, never all four", max_mshrs));
     if (refill_errors == 0 || writeback_errors == 0) fail("no bus error was reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -165,8 +165,11 @@ found by a test, a proof or by reading.
 - The D-cache serves one store or SC.W at a time, from its read to its write,
   so drains into the D-cache run at one per three cycles at best.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
-  error, or a D-cache error that meets a device write error while another
-  D-cache error waits, loses its `BUSERR` bit and address.
+  error or as another dropped drain, or a D-cache error that meets a device
+  write error while another D-cache error waits, loses its `BUSERR` bit and
+  address. Drains of several contexts that wait on one failed refill are
+  dropped in one cycle, so all but one of them go unreported. The D-cache unit
+  testbench counts these drops and accepts them.
 - `dcache_lock` and its backpressure run fail against the model and are listed
   as known. Context 1 reads the cacheable lock as 1 with LR.W while the model
   expects 0. The model applies another context's cacheable store when it
@@ -174,8 +177,11 @@ found by a test, a proof or by reading.
   unlock store of context 0 can still be in its store buffer. The model does
   not yet accept the old or the new value of a cacheable word while a store to
   it waits to drain, as it does for the D-TCM.
-- No directed test resets the complex with D-cache fills and write-backs
-  outstanding, and no directed test injects an error on a write-back.
+- No top-level test resets the complex with D-cache fills and write-backs
+  outstanding, and none injects an error on a write-back. The AXI memory model
+  of the top-level testbench answers reads and writes of an error window alike,
+  so a line in the window never becomes dirty. Both cases are covered only by
+  the D-cache unit testbench.
 - An error on the write-back of a victim sets the `BUSERR` bit of context 0,
   not that of the context whose miss evicted the line.
 - A primary that runs from the cacheable region shares the I-cache, its fills
@@ -195,9 +201,6 @@ found by a test, a proof or by reading.
   waits for its write with its reservation intact in `dkd_lsu_wait.v`.
 - `dkd_pipe_chk.sv` and `dkd_trap_chk.sv` are compiled by no testbench, so
   their assertions never run.
-- No test takes every D-cache MSHR at once. The cover point `c_mshr_full`
-  stays unhit in the load/store unit testbench and is left out of
-  `dv/cover_points.txt`.
 - The `debug_core` program, in which context 0 halts, steps and watches
   context 1 through core stores to the debug registers, ends on its watchdog:
   context 1 never shows halted after the first halt request. The cause is not
@@ -226,12 +229,10 @@ found by a test, a proof or by reading.
   read data of a halted context.
 - The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
   result depends on whether the line was evicted first.
-- The D-cache unit testbench (`dv/unit/dcache`) stops on its watchdog with
-  every context waiting and the bus idle from about cycle 120 of seed 1, and
-  is listed as known (`dv/unit/dcache/known`). MSHR-full, same-line misses, an
-  eviction racing a refill of its line and bus errors on refills and
-  write-backs are therefore covered only as far as the top-level random
-  programs reach them.
+- The D-cache unit testbench accepts write-back data that the line held at
+  any time in the 256 cycles before the bus took it, because it does not see
+  when the write-back read the line. The memory it compares after each flush
+  of the whole cache is exact.
 - Breakpoints are compared with the head packet in MG, so the compare sits on
   the primary's issue path. Its depth is that of the register hazard check, but
   no synthesis run has timed it.
