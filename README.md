@@ -115,7 +115,7 @@ measured it. The targets are the customer's requirements.
 | --- | --- | --- | --- |
 | Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, and `dcache_lock` and `dcache_lock_bp` since the model applies cacheable stores at their drain, run on their own | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 59,480 cells after flattening | `make lint elab` |
+| Lint and elaboration | clean | clean, 59,577 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
