@@ -182,22 +182,38 @@ def draw(args):
     head, rows = read_table()
     taken = {row["location"] for row in rows}
     number = 1 + len({row["id"].split(".")[0] for row in rows})
-    pool = [c for c in candidates() if f"{c[1]}:{c[2]}" not in taken
-            and (not args.paths or any(fnmatch.fnmatch(c[1], pattern) for pattern in args.paths))]
+    lines = [c for c in candidates() if f"{c[1]}:{c[2]}" not in taken]
     os.makedirs(WORK, exist_ok=True)
     source = os.path.join(WORK, f"random_source_{number}.bin")
     with open(source, "wb") as handle:
         for block in range(1 << 15):
             handle.write(hashlib.sha256(f"dkd-mutants-{number}-{block}".encode()).digest())
+
+    # with --each, every pattern gets its own count of lines
+    groups = [[pattern] for pattern in args.paths] if args.each else [args.paths]
     picked = []
-    for kind, count in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
-        keyed = {f"{c[1]}:{c[2]}": c for c in pool if c[4] == kind}
-        chosen = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
-                                input="".join(k + "\n" for k in sorted(keyed)), stdout=subprocess.PIPE,
-                                text=True, check=True).stdout.split()
-        picked += [keyed[key] for key in chosen]
-    if len(picked) < args.count:
-        sys.exit(f"only {len(picked)} candidate lines for {args.count} mutants")
+    for patterns in groups:
+        count = args.each or args.count
+        pool = [c for c in lines if not patterns or any(fnmatch.fnmatch(c[1], p) for p in patterns)]
+        quota = {"control": (count + 1) // 2, "data": count // 2}
+
+        # a group short of one kind takes the other kind instead
+        for kind, other in (("control", "data"), ("data", "control")):
+            spare = max(0, quota[kind] - sum(c[4] == kind for c in pool))
+            quota[kind] -= spare
+            quota[other] += spare
+
+        group = []
+        for kind, wanted in quota.items():
+            keyed = {f"{c[1]}:{c[2]}": c for c in pool if c[4] == kind}
+            chosen = subprocess.run(["shuf", "-n", str(wanted), f"--random-source={source}"],
+                                    input="".join(k + "\n" for k in sorted(keyed)), stdout=subprocess.PIPE,
+                                    text=True, check=True).stdout.split()
+            group += [keyed[key] for key in chosen]
+        if len(group) < count:
+            sys.exit(f"only {len(group)} candidate lines for {count} mutants")
+        picked += group
+
     chooser = random.Random(number)
     for index, (unit, path, line, code, kind) in enumerate(picked, 1):
         faults = [(name, f(code)) for name, f in OPERATORS if f(code) not in (None, code)]
@@ -253,7 +269,7 @@ def run(args):
     if not rows:
         sys.exit("no mutant selected")
     tests = {test.name: test for test in run_tests.parse_list(os.path.join(ROOT, "dv", "tests", "list.txt"))}
-    build_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+    build_jobs = args.nproc or max(1, (os.cpu_count() or 2) // args.jobs)
 
     # every test must first pass on the unmutated rtl, built by the product makefile
     needed = sorted({row["test"] for row in rows})
@@ -311,6 +327,7 @@ def main():
     drawing = commands.add_parser("draw")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--paths", nargs="+", help="draw only from files matching these patterns")
+    drawing.add_argument("--each", type=int, help="draw this many lines from every pattern of --paths")
     running = commands.add_parser("run")
     group = running.add_mutually_exclusive_group(required=True)
     group.add_argument("--all", action="store_true")
@@ -318,9 +335,12 @@ def main():
     group.add_argument("--id", nargs="+")
     running.add_argument("--timeout", type=int, default=900)
     running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    running.add_argument("--nproc", type=int, help="build threads of each row, cores divided by --jobs if not given")
     running.add_argument("--baseline-only", action="store_true")
     running.add_argument("--update", action="store_true")
     args = parser.parse_args()
+    if args.command == "draw" and args.each and not args.paths:
+        parser.error("--each needs --paths")
     TABLE = os.path.abspath(args.table)
     return draw(args) if args.command == "draw" else run(args)
 
