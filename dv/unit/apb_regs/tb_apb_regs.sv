@@ -314,6 +314,9 @@ module tb_apb_regs;
       bus_busy <= 1'b0;
       bus_accept_wait <= 0;
     end else begin
+      // the top level sends every debug bus access as a four-byte access
+      if (bus_req && bus_addr[1:0] != 2'b00)
+        $fatal(1, "debug bus address %08x is not a word address", bus_addr);
       if (bus_req && !bus_busy && bus_accept_wait > 0) bus_accept_wait <= bus_accept_wait - 1;
       if (bus_accept) begin
         automatic int word = int'(bus_addr[31:2]);
