@@ -221,6 +221,10 @@ found by a test, a proof or by reading.
   eviction racing a refill of its line and bus errors on refills and
   write-backs are therefore covered only as far as the top-level random
   programs reach them.
+- The fetch and load/store unit testbenches hold the I-cache and D-cache
+  line-read ports idle, so the mutant rows in `dkd_icache.v`, `dkd_dcache.v`
+  and `dkd_mshr.v` are run with top-level tests. Each of them rebuilds the
+  top-level testbench in `make mutants-ci`, which makes up most of its time.
 - Breakpoints are compared with the head packet in MG, so the compare sits on
   the primary's issue path. Its depth is that of the register hazard check, but
   no synthesis run has timed it.
