@@ -1,19 +1,21 @@
 SBY ?= sby
 FORMAL_DIR ?= formal/merge
 FORMAL_TIMEOUT ?= 1800
+FORMAL_FILES := $(notdir $(wildcard $(FORMAL_DIR)/*.sby))
 
-.PHONY: formal
+.PHONY: formal $(FORMAL_FILES:%.sby=formal-%)
 
-# Every task of every .sby file in FORMAL_DIR runs there, each file under a time limit.
+# One target per .sby file, so that make -j runs the files side by side. The
+# recipe is marked recursive because sby takes its task slots from the make
+# jobserver, which keeps every proof process within the -j limit.
+$(FORMAL_FILES:%.sby=formal-%): formal-%:
+	+@cd $(FORMAL_DIR) && echo "formal: $*.sby" && rm -rf $* $*_*/ && \
+	  { timeout $(FORMAL_TIMEOUT) $(SBY) -f $*.sby > $*.log 2>&1 || true; }
+
 # A task passes only if its status file starts with PASS, so a proof that errors, times
 # out or never starts fails the target.
-formal:
-	@cd $(FORMAL_DIR) && for file in *.sby; do \
-	  echo "formal: $$file"; \
-	  rm -rf $${file%.sby} $${file%.sby}_*/; \
-	  timeout $(FORMAL_TIMEOUT) $(SBY) -f $$file > $${file%.sby}.log 2>&1; \
-	done; \
-	fail=0; \
+formal: $(FORMAL_FILES:%.sby=formal-%)
+	@cd $(FORMAL_DIR) && fail=0; \
 	printf '%-24s %-18s %-16s %s\n' proof engine depth result; \
 	for file in *.sby; do \
 	  base=$${file%.sby}; \

@@ -81,20 +81,25 @@ and the review cases (`doc/design_review.rst`). Software sees the block through
 ## Building and testing
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
-This is the command that CI runs (`.ci/run`), followed by `make mutants-ci`. `make lint` runs Verilator
-`-Wall` and slang on the design, `make test` runs the unit testbenches and the
-top-level tests of `dv/tests/list.txt` against the reference model, and
-`make elab` checks the Yosys elaboration for latches, combinational loops and
-undriven or multiply driven nets. The tools come from Debian and the machine
-image: Verilator 5.052, slang, Yosys, `gcc-riscv64-unknown-elf` and QEMU.
+This is the command that CI runs (`.ci/run`), with `-j` set to the number of
+cores, followed by `make mutants-ci`. `make lint` runs Verilator `-Wall` and
+slang on the design, `make test` runs the unit testbenches and the top-level
+tests of `dv/tests/list.txt` against the reference model, and `make elab`
+checks the Yosys elaboration for latches, combinational loops and undriven or
+multiply driven nets. `make formal` fails unless every proof passes, and under
+`-j` it runs the proof files side by side. `make coverage` runs every test
+again on builds with coverage counters and fails below 90% of line or branch
+points or on an unhit cover point. The tools come from Debian and the machine
+image: Verilator 5.052, slang, Yosys, SymbiYosys with ABC and Boolector,
+`gcc-riscv64-unknown-elf` and QEMU.
 
 | Target | Work |
 | --- | --- |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test, against `dv/coverage_waivers.txt` and `dv/cover_points.txt` |
-| `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter |
+| `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter, one make target per `.sby` file |
 | `make model` | Murphi models of the D-TCM load/store pipeline and of the D-cache messages and port (apt package rumur) |
 | `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
 | `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
@@ -176,8 +181,8 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- The coverage figures were measured before the I-cache and the thread tests
-  that came with it were merged, so `dkd_icache.v` is not in them.
+- The coverage figures were measured before the I-cache, D-cache, MPU and
+  debug merged, so those units are not in them.
 - `make coverage` leaves 15 line and branch points unhit after one waiver.
   Every one of them can be reached by some input, but no test reaches it. They
   are the size clamp of the AXI slave, because no DMA burst is wider than 64 bits,
@@ -274,12 +279,12 @@ found by a test, a proof or by reading.
 - The D-cache models have one way per set and one data value per line, and
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
-- CI runs `make lint test elab` and the mutants of the units listed in
-  `dv/mutants_enabled.txt`. Every unit now runs at the top level, but
-  `debug_mem` and the D-cache tests above still fail, so `make coverage` and
-  `make formal` run outside CI until they pass. The scheduler's three mutant
-  rows are the only ones drawn in the units added in this release, and the
-  I-cache, D-cache, MPU and debug have none yet.
+- CI runs `make lint test elab formal` and the mutants of the units listed in
+  `dv/mutants_enabled.txt`. `make coverage` is not in CI yet, because no full
+  coverage run has been completed since the I-cache, D-cache, MPU and debug
+  merged. The scheduler's three mutant rows are the only ones drawn in the
+  units added in this release, and the I-cache, D-cache, MPU and debug have
+  none yet.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
