@@ -1,3 +1,5 @@
+`include "dkd_defs.vh"
+
 module dkd_debug_chk (
     input logic        clk,
     input logic        rst_n,
@@ -9,6 +11,8 @@ module dkd_debug_chk (
     input logic [ 3:0] dbg_resume,
     input logic [ 3:0] dbg_step,
     input logic [ 3:0] dbg_pc_we,
+    input logic [ 3:0] halt_event,
+    input logic [11:0] halt_code,
     input logic        rb_apb,
     input logic        rb_long,
     input logic [ 2:0] op_reg,
@@ -96,6 +100,18 @@ module dkd_debug_chk (
   a_bus_single :
   assert property (@(posedge clk) disable iff (!rst_n) bus_accept |-> bus_req);
 
+  function automatic logic halted_by(input logic [3:0] event_bits, input logic [11:0] codes,
+                                     input logic [2:0] cause);
+    halted_by = 1'b0;
+    for (int c = 0; c < 4; c++) if (event_bits[c] && codes[c*3+:3] == cause) halted_by = 1'b1;
+  endfunction
+
+  c_watch_halt :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      halted_by(halt_event, halt_code, 3'(`DKD_DBG_CAUSE_WP)));
+  c_step :
+  cover property (@(posedge clk) disable iff (!rst_n) dbg_step != 4'b0000);
+
 endmodule
 
 bind dkd_debug dkd_debug_chk u_debug_chk (
@@ -109,6 +125,8 @@ bind dkd_debug dkd_debug_chk u_debug_chk (
     .dbg_resume  (dbg_resume),
     .dbg_step    (dbg_step),
     .dbg_pc_we   (dbg_pc_we),
+    .halt_event  (halt_event),
+    .halt_code   (halt_code),
     .rb_apb      (rb_apb),
     .rb_long     (rb_long),
     .op_reg      (op_reg),

@@ -188,7 +188,9 @@ found by a test, a proof or by reading.
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
 - The coverage figures were measured before the I-cache, D-cache, MPU and
-  debug merged, so those units are not in them.
+  debug merged, so those units are not in them. The cover points
+  `c_watch_halt` and `c_step` are hit only in the system register unit
+  testbench.
 - `make coverage` leaves 15 line and branch points unhit after one waiver.
   Every one of them can be reached by some input, but no test reaches it. They
   are the size clamp of the AXI slave, because no DMA burst is wider than 64 bits,
