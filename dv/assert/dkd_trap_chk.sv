@@ -31,12 +31,13 @@ module dkd_trap_chk (
 
   for (genvar ctx = 0; ctx < NCtx; ctx++) begin : g_ctx
 
-    // the packet in wb is the oldest uncommitted one
+    // the packet in wb is never older than the context pc. It can lie past
+    // it, because packets of four nops are passed over before wb
     for (genvar slot = 0; slot < NSlot; slot++) begin : g_slot
-      a_wb_is_oldest :
+      a_wb_not_older :
       assert property (@(posedge clk) disable iff (!rst_n)
           (wb_valid[slot] && wb_ctx[slot*2+:2] == 2'(ctx))
-          |-> (wb_pc[slot*XLen+:XLen] == ctx_pc[ctx*XLen+:XLen]));
+          |-> (wb_pc[slot*XLen+:XLen] >= ctx_pc[ctx*XLen+:XLen]));
     end
 
     // a context queues at most one update per csr port
@@ -65,8 +66,8 @@ module dkd_trap_chk (
     // handshakes
     a_res_ack :
     assert property (@(posedge clk) disable iff (!rst_n) res_ack[ctx] |-> res_valid[ctx]);
-    a_done_fault :
-    assert property (@(posedge clk) disable iff (!rst_n) !(ls_wb_done[ctx] && ls_wb_fault[ctx]));
+    a_fault_is_done :
+    assert property (@(posedge clk) disable iff (!rst_n) ls_wb_fault[ctx] |-> ls_wb_done[ctx]);
     a_ack_is_entry :
     assert property (@(posedge clk) disable iff (!rst_n) irq_ack[ctx] |-> rt_irq[ctx]);
     a_stop_alone :

@@ -15,6 +15,8 @@ dv/assert/dkd_sched_chk.sv
 dv/assert/dkd_dcache_chk.sv
 dv/assert/dkd_merge_wait_chk.sv
 dv/assert/dkd_icache_chk.sv
+dv/assert/dkd_pipe_chk.sv
+dv/assert/dkd_trap_chk.sv
 dv/tb/dkd_retire_mon.sv
 dv/tb/dkd_retire_bind.sv
 dv/tb/dkd_drain_mon.sv

@@ -200,8 +200,10 @@ found by a test, a proof or by reading.
   waits past write-back in the commit hold of `dkd_trap_ctx.v`, the
   packet-buffer fix of the PC and history in `dkd_fetch.v`, and an SC.W that
   waits for its write with its reservation intact in `dkd_lsu_wait.v`.
-- `dkd_pipe_chk.sv` and `dkd_trap_chk.sv` are compiled by no testbench, so
-  their assertions never run.
+- `dkd_trap_chk` checks only that the packet in WB is not older than its
+  context's PC, because packets of four nops are passed over before WB. A
+  packet that reaches WB past an ordinary packet of its context is caught only
+  by the comparison of retired packets with the model.
 - `debug_mem` fails and is listed as known. The top checker requires the
   strobes of a device write to fill the byte lanes of its size, but a debug
   word write with partial byte enables is sent as one 4-byte write with only
