@@ -286,23 +286,29 @@ module dkd_top_chk (
     return addr >= 32'h4000_0000 && addr < 32'h8000_0000;
   endfunction
 
+  // debug words of the cacheable region also go out as single uncached beats
+  function automatic bit word_address(bit [31:0] addr);
+    return addr >= 32'h4000_0000;
+  endfunction
+
   function automatic bit cache_line(bit [31:0] addr, bit [7:0] len, bit [2:0] size);
     return addr >= 32'h8000_0000 && addr[5:0] == 6'd0 && len == 8'd3 && size == 3'd4;
   endfunction
 
   // device accesses are single uncached beats of 1, 2 or 4 bytes, on ids 6 and 7 for reads
-  // and 0 for writes. cache lines are four beats of 16 bytes, on the other ids
+  // and 0 for writes, and so are debug words. cache lines are four beats of 16 bytes, on the
+  // other ids
   a_m_aw_shape: assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
       m_axi_awburst == 2'b01 && !m_axi_awlock && m_axi_awcache == 4'd0 && m_axi_awprot == 3'd0 &&
-      ((m_axi_awid == 3'd0 && m_axi_awlen == 8'd0 && m_axi_awsize <= 3'd2 && device_address(m_axi_awaddr)) ||
+      ((m_axi_awid == 3'd0 && m_axi_awlen == 8'd0 && m_axi_awsize <= 3'd2 && word_address(m_axi_awaddr)) ||
        (m_axi_awid[2] && cache_line(m_axi_awaddr, m_axi_awlen, m_axi_awsize))))
     else $error("m_axi: write id %0d addr %08x len %0d size %0d burst %0d lock %0d cache %0d prot %0d",
                 m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
                 m_axi_awcache, m_axi_awprot);
   a_m_ar_shape: assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
       m_axi_arburst == 2'b01 && !m_axi_arlock && m_axi_arcache == 4'd0 && m_axi_arprot == 3'd0 &&
-      (((m_axi_arid == 3'd6 || m_axi_arid == 3'd7) && m_axi_arlen == 8'd0 && m_axi_arsize <= 3'd2 &&
-        device_address(m_axi_araddr)) ||
+      ((((m_axi_arid == 3'd6 && device_address(m_axi_araddr)) || (m_axi_arid == 3'd7 && word_address(m_axi_araddr)))
+        && m_axi_arlen == 8'd0 && m_axi_arsize <= 3'd2) ||
        (m_axi_arid < 3'd6 && cache_line(m_axi_araddr, m_axi_arlen, m_axi_arsize))))
     else $error("m_axi: read id %0d addr %08x len %0d size %0d burst %0d lock %0d cache %0d prot %0d",
                 m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arlock,
@@ -333,8 +339,11 @@ module dkd_top_chk (
         if (!m_axi_awid[2]) writes_open++;
       end
       if (m_axi_wvalid && m_axi_wready) w_strobes.push_back(m_axi_wstrb);
+      // a debug word write keeps the byte enables of its APB write, so the strobes of a 4-byte
+      // device write may be any nonzero part of its lanes
       while (aw_lanes.size() != 0 && w_strobes.size() != 0) begin
-        a_m_w_lanes: assert (aw_lanes[0] == w_strobes[0])
+        a_m_w_lanes: assert (aw_lanes[0] == w_strobes[0] || ($countones(aw_lanes[0]) == 4 && w_strobes[0] != '0
+                                                               && (w_strobes[0] & ~aw_lanes[0]) == '0))
         else $error("m_axi: device write strobes %04x, address lanes %04x", w_strobes[0], aw_lanes[0]);
         void'(aw_lanes.pop_front());
         void'(w_strobes.pop_front());

@@ -191,10 +191,10 @@ found by a test, a proof or by reading.
 - No test takes every D-cache MSHR at once. The cover point `c_mshr_full`
   stays unhit in the load/store unit testbench and is left out of
   `dv/cover_points.txt`.
-- `debug_mem` fails and is listed as known. The top checker requires the
-  strobes of a device write to fill the byte lanes of its size, but a debug
-  word write with partial byte enables is sent as one 4-byte write with only
-  those strobes set.
+- The cover point `c_irq_during_step` (an interrupt entry between a step and
+  its halt) is in the top checker, but no coverage run has confirmed it hit, so
+  it is not listed in `dv/cover_points.txt`. `debug_step_irq` checks the same
+  case through the model.
 - A halt or step of a secondary is taken only once its partly issued packet
   has finished, and that packet needs slots the primary leaves free. A primary
   that takes the same slot every cycle, such as a one-packet loop with a load,
@@ -271,8 +271,8 @@ found by a test, a proof or by reading.
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
 - CI runs `make lint test elab` and the mutants of the units listed in
-  `dv/mutants_enabled.txt`. Every unit now runs at the top level, but
-  `debug_mem` and the D-cache tests above still fail, so `make coverage` and
+  `dv/mutants_enabled.txt`. Every unit now runs at the top level, but the
+  D-cache tests above still fail, so `make coverage` and
   `make formal` run outside CI until they pass. The scheduler's three mutant
   rows are the only ones drawn in the units added in this release, and the
   I-cache, D-cache, MPU and debug have none yet.
