@@ -200,43 +200,79 @@ module dkd_fetch (
   wire p_fire = primary_valid & can_fetch[p_ctx] & ~(cached[p_ctx] & ic_fill_write);
   wire p_itcm = p_fire & ~outside[p_ctx] & ~cached[p_ctx];
   wire p_cache = p_fire & cached[p_ctx];
-  wire cache_taken = p_cache | ic_fill_write;
 
   // port s, round robin over the others, a freshly redirected context first.
   // the first fetch after a redirect does not yield its bank to a waiting dma,
-  // so an interrupt handler on a secondary is not held up by dma traffic
-  reg [C-1:0] s_cand;
-  reg [C-1:0] s_pick;
-  reg s_fire;
-  reg [`DKD_CTX_W-1:0] s_ctx;
-  reg [`DKD_CTX_W-1:0] s_index;
-  integer cand;
-  integer offset;
+  // so an interrupt handler on a secondary is not held up by dma traffic.
+  // The choice is made for every possible primary and for none, and the primary then
+  // selects one of them, because primary_ctx arrives late and the choice feeds the
+  // predictor lookup of port s.
+  localparam integer NChoice = C + 1;
+  localparam integer CtxW = `DKD_CTX_W;
 
-  always @(*) begin
-    for (cand = 0; cand < C; cand = cand + 1) begin
-      s_cand[cand] = can_fetch[cand] & ~(primary_valid & (p_ctx == cand[`DKD_CTX_W-1:0])) &
-          (outside[cand] | (cached[cand] & ~cache_taken) |
-           (~cached[cand] & (~p_itcm | (bank[cand] != bank[p_ctx])) & (~s_yield[bank[cand]] | fresh_reg[cand])));
-    end
-    s_pick = (|(s_cand & fresh_reg)) ? (s_cand & fresh_reg) : s_cand;
-    s_fire = 1'b0;
-    s_ctx  = s_last_reg;
-    for (offset = 1; offset <= C; offset = offset + 1) begin
-      s_index = s_last_reg + offset[`DKD_CTX_W-1:0];
-      if (!s_fire && s_pick[s_index]) begin
-        s_fire = 1'b1;
-        s_ctx  = s_index;
+  wire [NChoice-1:0] choice_fire;
+  wire [NChoice*CtxW-1:0] choice_ctx;
+
+  genvar choice;
+  generate
+    for (choice = 0; choice < NChoice; choice = choice + 1) begin : g_choice
+      wire guess_itcm;
+      wire guess_taken;
+      wire guess_bank;
+      reg [C-1:0] cand_ok;
+      reg [C-1:0] pick;
+      reg found;
+      reg [CtxW-1:0] pick_ctx;
+      reg [CtxW-1:0] index;
+      integer cand;
+      integer offset;
+
+      if (choice < C) begin : g_primary
+        wire guess_fire = can_fetch[choice] & ~(cached[choice] & ic_fill_write);
+
+        assign guess_itcm  = guess_fire & ~outside[choice] & ~cached[choice];
+        assign guess_taken = (guess_fire & cached[choice]) | ic_fill_write;
+        assign guess_bank  = bank[choice];
+      end else begin : g_none
+        assign guess_itcm  = 1'b0;
+        assign guess_taken = ic_fill_write;
+        assign guess_bank  = 1'b0;
       end
+
+      always @(*) begin
+        for (cand = 0; cand < C; cand = cand + 1) begin
+          cand_ok[cand] = can_fetch[cand] & (cand != choice) &
+              (outside[cand] | (cached[cand] & ~guess_taken) |
+               (~cached[cand] & (~guess_itcm | (bank[cand] != guess_bank)) &
+                (~s_yield[bank[cand]] | fresh_reg[cand])));
+        end
+        pick = (|(cand_ok & fresh_reg)) ? (cand_ok & fresh_reg) : cand_ok;
+        found = 1'b0;
+        pick_ctx = s_last_reg;
+        for (offset = 1; offset <= C; offset = offset + 1) begin
+          index = s_last_reg + offset[CtxW-1:0];
+          if (!found && pick[index]) begin
+            found = 1'b1;
+            pick_ctx = index;
+          end
+        end
+      end
+
+      assign choice_fire[choice] = found;
+      assign choice_ctx[choice*CtxW+:CtxW] = pick_ctx;
     end
-  end
+  endgenerate
+
+  wire [C-1:0] primary_fire = choice_fire[C-1:0];
+  wire s_fire = primary_valid ? primary_fire[p_ctx] : choice_fire[C];
+  wire [CtxW-1:0] s_ctx = primary_valid ? choice_ctx[p_ctx*CtxW+:CtxW] : choice_ctx[C*CtxW+:CtxW];
 
   wire s_itcm = s_fire & ~outside[s_ctx] & ~cached[s_ctx];
   wire s_cache = s_fire & cached[s_ctx];
 
   // f2 data source of each port
-  reg  p_f2_cache_reg;
-  reg  s_f2_cache_reg;
+  reg p_f2_cache_reg;
+  reg s_f2_cache_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -34,18 +34,20 @@ module dkd_ras #(
   wire [PTR_W-1:0] push_ptr = base_ptr + 1'b1;
   wire [PTR_W-1:0] pop_ptr = base_ptr - 1'b1;
 
-  integer entry;
+  // The entry write is held for a cycle in pend_*, which is read in its place, so that the
+  // push decision of the predictor lookup reaches only the pointer and pend_valid_reg.
+  reg pend_valid_reg;
+  reg [PTR_W-1:0] pend_ptr_reg;
+  reg [PKT_AW-1:0] pend_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ptr_reg <= {PTR_W{1'b0}};
-      for (entry = 0; entry < Entries; entry = entry + 1) begin
-        entry_reg[entry] <= {PKT_AW{1'b0}};
-      end
+      pend_valid_reg <= 1'b0;
     end else begin
+      pend_valid_reg <= do_push;
       if (do_push) begin
         ptr_reg <= push_ptr;
-        entry_reg[push_ptr] <= write_addr;
       end else if (do_pop) begin
         ptr_reg <= pop_ptr;
       end else begin
@@ -54,7 +56,26 @@ module dkd_ras #(
     end
   end
 
-  assign top_addr = entry_reg[ptr_reg];
+  always @(posedge clk) begin
+    pend_ptr_reg  <= push_ptr;
+    pend_addr_reg <= write_addr;
+  end
+
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < Entries; entry = entry + 1) begin
+        entry_reg[entry] <= {PKT_AW{1'b0}};
+      end
+    end else if (pend_valid_reg) begin
+      entry_reg[pend_ptr_reg] <= pend_addr_reg;
+    end
+  end
+
+  wire pend_hit = pend_valid_reg && (pend_ptr_reg == ptr_reg);
+
+  assign top_addr = pend_hit ? pend_addr_reg : entry_reg[ptr_reg];
   assign top_ptr  = ptr_reg;
 
 endmodule
