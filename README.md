@@ -81,20 +81,25 @@ and the review cases (`doc/design_review.rst`). Software sees the block through
 ## Building and testing
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
-This is the command that CI runs (`.ci/run`), followed by `make mutants-ci`. `make lint` runs Verilator
-`-Wall` and slang on the design, `make test` runs the unit testbenches and the
-top-level tests of `dv/tests/list.txt` against the reference model, and
-`make elab` checks the Yosys elaboration for latches, combinational loops and
-undriven or multiply driven nets. The tools come from Debian and the machine
-image: Verilator 5.052, slang, Yosys, `gcc-riscv64-unknown-elf` and QEMU.
+This is the command that CI runs (`.ci/run`), with `-j` set to the number of
+cores, followed by `make mutants-ci`. `make lint` runs Verilator `-Wall` and
+slang on the design, `make test` runs the unit testbenches and the top-level
+tests of `dv/tests/list.txt` against the reference model, and `make elab`
+checks the Yosys elaboration for latches, combinational loops and undriven or
+multiply driven nets. `make formal` fails unless every proof passes, and under
+`-j` it runs the proof files side by side. `make coverage` runs every test
+again on builds with coverage counters and fails below 90% of line or branch
+points or on an unhit cover point. The tools come from Debian and the machine
+image: Verilator 5.052, slang, Yosys, SymbiYosys with ABC and Boolector,
+`gcc-riscv64-unknown-elf` and QEMU.
 
 | Target | Work |
 | --- | --- |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test, against `dv/coverage_waivers.txt` and `dv/cover_points.txt` |
-| `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter |
+| `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter, one make target per `.sby` file |
 | `make model` | Murphi models of the D-TCM load/store pipeline and of the D-cache messages and port (apt package rumur) |
 | `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
 | `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
@@ -115,11 +120,12 @@ measured it. The targets are the customer's requirements.
 | --- | --- | --- | --- |
 | Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, and `dcache_lock` and `dcache_lock_bp` since the model applies cacheable stores at their drain, run on their own | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 59,800 cells after flattening | `make lint elab` |
+| Lint and elaboration | clean | clean, 59,897 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
-| Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`) |
-| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`) |
+| Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
+| Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
+| AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.8% | `make test` (`target_util_mix`) |
@@ -165,10 +171,16 @@ found by a test, a proof or by reading.
 - The D-cache serves one store or SC.W at a time, from its read to its write,
   so drains into the D-cache run at one per three cycles at best.
 - A dropped D-cache drain reported in the same cycle as a D-cache write-back
-  error, or a D-cache error that meets a device write error while another
-  D-cache error waits, loses its `BUSERR` bit and address.
-- No directed test resets the complex with D-cache fills and write-backs
-  outstanding, and no directed test injects an error on a write-back.
+  error or as another dropped drain, or a D-cache error that meets a device
+  write error while another D-cache error waits, loses its `BUSERR` bit and
+  address. Drains of several contexts that wait on one failed refill are
+  dropped in one cycle, so all but one of them go unreported. The D-cache unit
+  testbench counts these drops and accepts them.
+- No top-level test resets the complex with D-cache fills and write-backs
+  outstanding, and none injects an error on a write-back. The AXI memory model
+  of the top-level testbench answers reads and writes of an error window alike,
+  so a line in the window never becomes dirty. Both cases are covered only by
+  the D-cache unit testbench.
 - An error on the write-back of a victim sets the `BUSERR` bit of context 0,
   not that of the context whose miss evicted the line.
 - A primary that runs from the cacheable region shares the I-cache, its fills
@@ -176,8 +188,10 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- The coverage figures were measured before the I-cache and the thread tests
-  that came with it were merged, so `dkd_icache.v` is not in them.
+- The coverage figures were measured before the I-cache, D-cache, MPU and
+  debug merged, so those units are not in them. The cover points
+  `c_watch_halt` and `c_step` are hit only in the system register unit
+  testbench.
 - `make coverage` leaves 15 line and branch points unhit after one waiver.
   Every one of them can be reached by some input, but no test reaches it. They
   are the size clamp of the AXI slave, because no DMA burst is wider than 64 bits,
@@ -186,11 +200,10 @@ found by a test, a proof or by reading.
   waits past write-back in the commit hold of `dkd_trap_ctx.v`, the
   packet-buffer fix of the PC and history in `dkd_fetch.v`, and an SC.W that
   waits for its write with its reservation intact in `dkd_lsu_wait.v`.
-- `dkd_pipe_chk.sv` and `dkd_trap_chk.sv` are compiled by no testbench, so
-  their assertions never run.
-- No test takes every D-cache MSHR at once. The cover point `c_mshr_full`
-  stays unhit in the load/store unit testbench and is left out of
-  `dv/cover_points.txt`.
+- `dkd_trap_chk` checks only that the packet in WB is not older than its
+  context's PC, because packets of four nops are passed over before WB. A
+  packet that reaches WB past an ordinary packet of its context is caught only
+  by the comparison of retired packets with the model.
 - `debug_mem` fails and is listed as known. The top checker requires the
   strobes of a device write to fill the byte lanes of its size, but a debug
   word write with partial byte enables is sent as one 4-byte write with only
@@ -203,10 +216,11 @@ found by a test, a proof or by reading.
   while the primary fetches from its bank every cycle. The debug tests give
   the primary loops that leave slot 3 and each I-TCM bank free at times, and
   the debug traffic of `isolation_debug` reads D-TCM words only.
-- In `target_irq_sec_miss` and `target_irq_pri_miss` the secondaries keep at
-  most two read IDs outstanding at once, where the tests require five, so
-  review case R11 is covered only by the AXI master's unit testbench, which
-  has all eight read IDs outstanding.
+- A context keeps at most three AXI read IDs busy at once, so
+  `target_irq_sec_miss` reaches five read IDs only because the primary joins
+  the two busy secondaries and misses in both caches itself. No top-level test
+  has more than five read IDs outstanding at once, and all eight are reached
+  only in the AXI master's unit testbench.
 - The model accepts a requested halt after at most six more retired packets,
   a bound that the specification does not state. A halt that a program
   requests through the system registers and releases again is not checked at
@@ -215,12 +229,14 @@ found by a test, a proof or by reading.
   read data of a halted context.
 - The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
   result depends on whether the line was evicted first.
-- The D-cache unit testbench (`dv/unit/dcache`) stops on its watchdog with
-  every context waiting and the bus idle from about cycle 120 of seed 1, and
-  is listed as known (`dv/unit/dcache/known`). MSHR-full, same-line misses, an
-  eviction racing a refill of its line and bus errors on refills and
-  write-backs are therefore covered only as far as the top-level random
-  programs reach them.
+- The D-cache unit testbench accepts write-back data that the line held at
+  any time in the 256 cycles before the bus took it, because it does not see
+  when the write-back read the line. The memory it compares after each flush
+  of the whole cache is exact.
+- The fetch and load/store unit testbenches hold the I-cache and D-cache
+  line-read ports idle, so the mutant rows in `dkd_icache.v`, `dkd_dcache.v`
+  and `dkd_mshr.v` are run with top-level tests. Each of them rebuilds the
+  top-level testbench in `make mutants-ci`, which makes up most of its time.
 - Breakpoints are compared with the head packet in MG, so the compare sits on
   the primary's issue path. Its depth is that of the register hazard check, but
   no synthesis run has timed it.
@@ -265,12 +281,12 @@ found by a test, a proof or by reading.
 - The D-cache models have one way per set and one data value per line, and
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
-- CI runs `make lint test elab` and the mutants of the units listed in
-  `dv/mutants_enabled.txt`. Every unit now runs at the top level, but
-  `debug_mem` and the D-cache tests above still fail, so `make coverage` and
-  `make formal` run outside CI until they pass. The scheduler's three mutant
-  rows are the only ones drawn in the units added in this release, and the
-  I-cache, D-cache, MPU and debug have none yet.
+- CI runs `make lint test elab formal` and the mutants of the units listed in
+  `dv/mutants_enabled.txt`. `make coverage` is not in CI yet, because no full
+  coverage run has been completed since the I-cache, D-cache, MPU and debug
+  merged. The scheduler's three mutant rows are the only ones drawn in the
+  units added in this release, and the I-cache, D-cache, MPU and debug have
+  none yet.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
