@@ -138,7 +138,7 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 71.7 ps (fetch) to 1383 ps | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 550,128 cells and 24 macros, -572.4 ps (WC), 989.6 ps (BC), before the I-cache | `make synth` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 671,604 cells and 36 macros, -158.2 ps (WC, missed), 1189.6 ps (BC) | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
 
 The latency and progress figures come from a checker bound to the merge unit
@@ -241,23 +241,28 @@ found by a test, a proof or by reading.
   and `dkd_mshr.v` are run with top-level tests. Each of them rebuilds the
   top-level testbench in `make mutants-ci`, which makes up most of its time.
 - Breakpoints are compared with the head packet in MG, so the compare sits on
-  the primary's issue path. Its depth is that of the register hazard check, but
-  no synthesis run has timed it.
-- The MPU check of a load or store follows the EX1 address adder in the same
-  cycle (about 2 ns at the slow corner before placement), with no synthesis
-  figure yet.
+  the primary's issue path. A synthesis of the scheduler, trap unit and merge
+  unit together puts it at -158.3 ps with 500 ps port budgets on both ends. In
+  the full top run it is not among the failing paths.
 - `make pnr` has not passed as a whole. The AXI slave routes and passes its
   checks (`make pnr-dkd_axi_slave`), the system register block was stopped in
-  detailed routing after 51 minutes, and the other units were not run.
-- The full top misses 2500 ps at the WC corner after synthesis by 572.4 ps
-  (`make synth`, before the I-cache was added). The worst paths run from the
-  scheduler's ready queue through the trap unit's event decision and the
-  flush into the merge arbiters, and back into the trap unit's divide
-  tracking. The wake and the scheduler local interrupt are now registered in
-  the trap unit and the merge unit takes the flush from registers, which
-  leaves 187.4 ps of slack on those register paths in a synthesis of the
-  three units together (see the synthesis notes). The pipeline unit alone and
-  the full top with these changes and the I-cache have not been synthesized.
+  detailed routing after 51 minutes, the merge unit as described below, and
+  the other units were not run. The synthesized netlist has not been run in a
+  gate-level test.
+- The full top misses 2500 ps at the WC corner after synthesis by 158.2 ps
+  (`make synth`, second run on the complete design). All 1,369 failing
+  endpoints lie on one path family: the RD stage's operand bypass, the
+  load/store address adder in EX1 and the MPU region compare of the context in
+  the same cycle, into the store buffer entries and the pending access
+  registers of the load/store unit. The MPU check has not been moved out of
+  that cycle. The first run on the complete design missed by 704.6 ps on the
+  scheduler, trap unit and merge path, which registers in the trap unit have
+  since removed. That run was made before the last fetch change, which
+  `make synth-dkd_fetch` times at 71.7 ps of slack on its own.
+- The merge unit's layout (`make pnr-dkd_merge`) was stopped in detailed
+  routing after global routing reported -9.9 ps of setup slack at WC on a path
+  from its inputs to its issue outputs, with 500 ps of each port budget
+  spent outside the unit.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
@@ -287,9 +292,7 @@ found by a test, a proof or by reading.
 - CI runs `make lint test elab formal` and the mutants of the units listed in
   `dv/mutants_enabled.txt`. `make coverage` is not in CI yet, because no full
   coverage run has been completed since the I-cache, D-cache, MPU and debug
-  merged. The scheduler's three mutant rows are the only ones drawn in the
-  units added in this release, and the I-cache, D-cache, MPU and debug have
-  none yet.
+  merged.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
