@@ -18,8 +18,9 @@ PYTHON ?= python3
 CROSS ?= riscv64-unknown-elf-
 
 # simulation builds, warnings are the lint target's job
+SIM_OPT ?= -O2
 VSIM_FLAGS := --binary --timing --assert -Wno-fatal -I$(INC) -j $(NPROC) \
-	-CFLAGS -O2 --x-assign unique --x-initial unique
+	-CFLAGS $(SIM_OPT) --x-assign unique --x-initial unique
 
 VLINT_WAIVERS := $(wildcard dv/lint/*.vlt)
 SLANG_WAIVERS := $(shell test -f dv/lint/slang.txt && grep -v '^\#' dv/lint/slang.txt)

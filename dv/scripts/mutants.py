@@ -23,6 +23,7 @@ COLUMNS = ["id", "unit", "kind", "location", "operator", "old", "new", "test", "
 HEADER = ["ID", "Unit", "Kind", "Location", "Operator", "Old text", "New text", "Test", "Result"]
 WAIVED = "waived:"
 MAX_WAIVED = 2
+MUTANT_TOP_OPT = "-O0"
 CONTROL = re.compile(r"(valid|ready|_en|_we|req|gnt|state|busy|kill|flush|hold|stall|pop|push|"
                      r"full|empty|ack|sel|go|done|wait|trap|irq|halt|start|pend|last|first|hit|"
                      r"issue|commit|grant)\w*\b")
@@ -242,8 +243,11 @@ def run_row(row, tests, timeout, baselines, build_jobs):
     if baselines.get(row["test"]) != "passed":
         return row, "not run", f"test {row['test']} fails without the mutant"
     unit = row["test"][5:] if row["test"].startswith("unit/") else None
-    made = subprocess.run(["make", "-C", tree, "--no-print-directory", f"NPROC={build_jobs}",
-                           f"build/unit/{unit}/Vtb" if unit else "build/top/Vtb"],
+    # gcc takes about half an hour to optimize the top-level testbench's test process, one large
+    # coroutine, so a mutant copy builds it unoptimized; the simulated cycles are the same
+    made = subprocess.run(["make", "-C", tree, "--no-print-directory", f"NPROC={build_jobs}"]
+                          + ([] if unit else [f"SIM_OPT={MUTANT_TOP_OPT}"])
+                          + [f"build/unit/{unit}/Vtb" if unit else "build/top/Vtb"],
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if made.returncode != 0:
         return row, "build error", (made.stdout.strip().splitlines() or [""])[-1]

@@ -118,7 +118,7 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 144 passed, 0 failed, 15 known issues (listed below); `dcache_basic`, `dcache_basic_bp` and `dcache_err` pass since a later fix of the model and program, and `dcache_lock` and `dcache_lock_bp` since the model applies cacheable stores at their drain, run on their own | `make test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 168 passed, 0 failed, none listed as known | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
 | Lint and elaboration | clean | clean, 59,897 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
@@ -294,5 +294,9 @@ found by a test, a proof or by reading.
   coverage run has been completed since the I-cache, D-cache, MPU and debug
   merged.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
+- Verilator puts the top-level testbench's test process, with every directed
+  test body, into one coroutine of about 157,000 lines of C++, which gcc needs
+  about 25 minutes to optimize. It sets the length of every top-level build.
+  The mutant copies are therefore built unoptimized.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
