@@ -121,8 +121,8 @@ measured it. The targets are the customer's requirements.
 | Unit testbenches and top-level tests against the reference model | all pass | 168 passed, 0 failed, none listed as known | `make test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
 | Lint and elaboration | clean | clean, 59,897 cells after flattening | `make lint elab` |
-| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (737 of 739), 98.7% of branch points (997 of 1010), one line waived | `make coverage` |
-| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 7 of 7 hit | `make coverage` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (960 of 963), 99.6% of branch points (1420 of 1426), one line waived | `make coverage` |
+| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 11 of 11 hit (the eleventh, `c_irq_during_step`, read from the same run's counts) | `make coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
 | AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
@@ -189,26 +189,20 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- The coverage figures were measured before the I-cache, D-cache, MPU and
-  debug merged, so those units are not in them. The cover points
-  `c_watch_halt` and `c_step` are hit only in the system register unit
-  testbench.
-- `make coverage` leaves 15 line and branch points unhit after one waiver.
+- The cover points `c_watch_halt` and `c_step` are hit only in the system
+  register unit testbench, because the debug unit's checker is not in the
+  top-level testbench.
+- `make coverage` leaves 9 line and branch points unhit after one waiver.
   Every one of them can be reached by some input, but no test reaches it. They
-  are the size clamp of the AXI slave, because no DMA burst is wider than 64 bits,
-  the scheduler local interrupt code in `dkd_trap_ctx.v`, because no such entry
-  is taken, the thread operation wait and the completion of an operation that
-  waits past write-back in the commit hold of `dkd_trap_ctx.v`, the
-  packet-buffer fix of the PC and history in `dkd_fetch.v`, and an SC.W that
-  waits for its write with its reservation intact in `dkd_lsu_wait.v`.
+  are the size clamp of the AXI slave, because no DMA burst is wider than 64
+  bits, the completion of an operation that waits past write-back in the commit
+  hold of `dkd_trap_ctx.v`, a CMO of a dirty line that cannot start yet and an
+  SC.W whose refill fails in `dkd_dcache.v`, and the default state of an MSHR
+  in `dkd_mshr.v`.
 - `dkd_trap_chk` checks only that the packet in WB is not older than its
   context's PC, because packets of four nops are passed over before WB. A
   packet that reaches WB past an ordinary packet of its context is caught only
   by the comparison of retired packets with the model.
-- The cover point `c_irq_during_step` (an interrupt entry between a step and
-  its halt) is in the top checker, but no coverage run has confirmed it hit, so
-  it is not listed in `dv/cover_points.txt`. `debug_step_irq` checks the same
-  case through the model.
 - A halt or step of a secondary is taken only once its partly issued packet
   has finished, and that packet needs slots the primary leaves free. A primary
   that takes the same slot every cycle, such as a one-packet loop with a load,
@@ -291,9 +285,10 @@ found by a test, a proof or by reading.
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
 - CI runs `make lint test elab formal` and the mutants of the units listed in
-  `dv/mutants_enabled.txt`. `make coverage` is not in CI yet, because no full
-  coverage run has been completed since the I-cache, D-cache, MPU and debug
-  merged.
+  `dv/mutants_enabled.txt`. `make coverage` is not in CI, because it builds
+  the top-level testbench again with coverage counters and reruns every test.
+  It took 56 minutes here beside other runs, against about 50 minutes for the
+  rest of CI, which would bring CI close to its limit of 120 minutes.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
 - Verilator puts the top-level testbench's test process, with every directed
   test body, into one coroutine of about 157,000 lines of C++, which gcc needs
