@@ -17,8 +17,8 @@ export SYNTH_ARGS = -noabc
 # full top through ABC in a fraction of the flat run time. The netlist keeps
 # every cell and macro, only the module boundaries stay.
 export SYNTH_HIERARCHICAL = 1
-# One mapping pass instead of the five of the speed script, because a full top
-# run with the speed script did not get through ABC in a working session.
+# One mapping pass instead of the five of the speed script, because with the
+# speed script ABC spent more than 20 minutes on the first predictor half alone.
 export ABC_AREA = 1
 
 # macros
