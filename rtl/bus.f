@@ -1,3 +1,5 @@
+rtl/bus/dkd_axi_master_rd.v
+rtl/bus/dkd_axi_master_wr.v
 rtl/bus/dkd_axi_master.v
 rtl/bus/dkd_axi_slave.v
 rtl/bus/dkd_counters.v

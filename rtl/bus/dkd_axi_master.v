@@ -79,10 +79,7 @@ module dkd_axi_master (
     output wire                      m_axi_wvalid,
     input  wire                      m_axi_wready,
     input  wire [ `DKD_MAXI_IDW-1:0] m_axi_bid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // bit 1 alone tells SLVERR and DECERR from OKAY
     input  wire [               1:0] m_axi_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      m_axi_bvalid,
     output wire                      m_axi_bready,
     output wire [ `DKD_MAXI_IDW-1:0] m_axi_arid,
@@ -97,560 +94,101 @@ module dkd_axi_master (
     input  wire                      m_axi_arready,
     input  wire [ `DKD_MAXI_IDW-1:0] m_axi_rid,
     input  wire [  `DKD_MAXI_DW-1:0] m_axi_rdata,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // bit 1 alone tells SLVERR and DECERR from OKAY
     input  wire [               1:0] m_axi_rresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      m_axi_rlast,
     input  wire                      m_axi_rvalid,
     output wire                      m_axi_rready
 );
 
-  localparam integer CtxW = `DKD_CTX_W;
-  localparam integer Xlen = `DKD_XLEN;
-  localparam integer IdW = `DKD_MAXI_IDW;
-  localparam integer AddrW = `DKD_AXI_AW;
-  localparam integer DataW = `DKD_MAXI_DW;
-  localparam integer LaneW = 2;
-  localparam integer NumLane = DataW / Xlen;
-  localparam integer SizeW = 2;
-  localparam integer ReqW = AddrW + SizeW;
-  // a debug access is tagged apart from the contexts
-  localparam integer TagW = 1 + CtxW + LaneW;
-  localparam integer WordW = Xlen + 4 + LaneW;
-  localparam integer BeatW = 2;
-  localparam integer NumLineId = 6;
-  // every context has at most one device read in flight, so a request queue of
-  // four never refuses a read and a secondary read never holds up the primary's
-  localparam integer ReqDepth = 4;
-  localparam integer TagDepth = 4;
-  localparam integer QueueCountW = 3;
-  // four device writes and one write-back can have an address out without data
-  localparam integer OrderDepth = 8;
-  localparam integer OrderCountW = 4;
-  localparam [IdW-1:0] IdMshr0 = `DKD_RID_MSHR0;
-  localparam [IdW-1:0] IdIfill0 = `DKD_RID_IFILL0;
-  localparam [IdW-1:0] IdPdev = `DKD_RID_PDEV;
-  localparam [IdW-1:0] IdSdev = `DKD_RID_SDEV;
-  localparam [IdW-1:0] IdWdev = `DKD_WID_DEV;
-  localparam [IdW-1:0] IdWb0 = `DKD_WID_WB0;
-  localparam [2:0] SizeLine = 3'd4;
-  localparam [7:0] LenLine = 8'd3;
-  localparam [1:0] TurnDcache = 2'd0;
-  localparam [1:0] TurnIcache = 2'd1;
-  localparam [1:0] TurnSdev = 2'd2;
-
-  // device read requests, one queue per requester and one tag queue per read id
-  wire            pdev_req_in_ready;
-  wire            pdev_req_out_valid;
-  wire            pdev_req_out_ready;
-  wire [ReqW-1:0] pdev_req_out_data;
-  wire            pdev_tag_in_ready;
-  wire            pdev_tag_out_valid;
-  wire            pdev_tag_out_ready;
-  wire [TagW-1:0] pdev_tag_out_data;
-
-  wire            sdev_req_in_ready;
-  wire            sdev_req_out_valid;
-  wire            sdev_req_out_ready;
-  wire [ReqW-1:0] sdev_req_out_data;
-  wire            sdev_tag_in_ready;
-  wire            sdev_tag_out_valid;
-  wire            sdev_tag_out_ready;
-  wire [TagW-1:0] sdev_tag_out_data;
-
-  wire [ReqW-1:0] read_req = {dr_addr, dr_size};
-  wire [TagW-1:0] read_tag = {dr_debug, dr_addr[3:2], dr_ctx};
-  wire            pdev_in = dr_valid & dr_primary;
-  wire            sdev_in = dr_valid & ~dr_primary;
-
-  assign dr_ready = rst_n & (dr_primary ? (pdev_req_in_ready & pdev_tag_in_ready)
-                                        : (sdev_req_in_ready & sdev_tag_in_ready));
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // occupancy is not needed here
-  dkd_fifo #(
-      .WIDTH  (ReqW),
-      .DEPTH  (ReqDepth),
-      .COUNT_W(QueueCountW)
-  ) u_pdev_req (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pdev_in & pdev_tag_in_ready & rst_n),
-      .in_ready (pdev_req_in_ready),
-      .in_data  (read_req),
-      .out_valid(pdev_req_out_valid),
-      .out_ready(pdev_req_out_ready),
-      .out_data (pdev_req_out_data),
-      .count    ()
+  dkd_axi_master_rd u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dr_valid       (dr_valid),
+      .dr_ready       (dr_ready),
+      .dr_ctx         (dr_ctx),
+      .dr_primary     (dr_primary),
+      .dr_addr        (dr_addr),
+      .dr_size        (dr_size),
+      .dr_debug       (dr_debug),
+      .drr_valid      (drr_valid),
+      .drr_ctx        (drr_ctx),
+      .drr_debug      (drr_debug),
+      .drr_data       (drr_data),
+      .drr_err        (drr_err),
+      .ic_rd_valid    (ic_rd_valid),
+      .ic_rd_ready    (ic_rd_ready),
+      .ic_rd_slot     (ic_rd_slot),
+      .ic_rd_addr     (ic_rd_addr),
+      .dc_rd_valid    (dc_rd_valid),
+      .dc_rd_ready    (dc_rd_ready),
+      .dc_rd_mshr     (dc_rd_mshr),
+      .dc_rd_addr     (dc_rd_addr),
+      .line_beat_valid(line_beat_valid),
+      .line_beat_id   (line_beat_id),
+      .line_beat_index(line_beat_index),
+      .line_beat_data (line_beat_data),
+      .line_beat_err  (line_beat_err),
+      .line_beat_last (line_beat_last),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready)
   );
 
-  dkd_fifo #(
-      .WIDTH  (TagW),
-      .DEPTH  (TagDepth),
-      .COUNT_W(QueueCountW)
-  ) u_pdev_tag (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pdev_in & pdev_req_in_ready & rst_n),
-      .in_ready (pdev_tag_in_ready),
-      .in_data  (read_tag),
-      .out_valid(pdev_tag_out_valid),
-      .out_ready(pdev_tag_out_ready),
-      .out_data (pdev_tag_out_data),
-      .count    ()
+  dkd_axi_master_wr u_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dw_valid        (dw_valid),
+      .dw_ready        (dw_ready),
+      .dw_ctx          (dw_ctx),
+      .dw_addr         (dw_addr),
+      .dw_size         (dw_size),
+      .dw_data         (dw_data),
+      .dw_strb         (dw_strb),
+      .dw_debug        (dw_debug),
+      .dwr_valid       (dwr_valid),
+      .dwr_ctx         (dwr_ctx),
+      .dwr_debug       (dwr_debug),
+      .dwr_err         (dwr_err),
+      .dc_wb_valid     (dc_wb_valid),
+      .dc_wb_ready     (dc_wb_ready),
+      .dc_wb_tag       (dc_wb_tag),
+      .dc_wb_addr      (dc_wb_addr),
+      .dc_wb_data      (dc_wb_data),
+      .dc_wb_resp_valid(dc_wb_resp_valid),
+      .dc_wb_resp_tag  (dc_wb_resp_tag),
+      .dc_wb_resp_err  (dc_wb_resp_err),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready)
   );
-
-  dkd_fifo #(
-      .WIDTH  (ReqW),
-      .DEPTH  (ReqDepth),
-      .COUNT_W(QueueCountW)
-  ) u_sdev_req (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sdev_in & sdev_tag_in_ready & rst_n),
-      .in_ready (sdev_req_in_ready),
-      .in_data  (read_req),
-      .out_valid(sdev_req_out_valid),
-      .out_ready(sdev_req_out_ready),
-      .out_data (sdev_req_out_data),
-      .count    ()
-  );
-
-  dkd_fifo #(
-      .WIDTH  (TagW),
-      .DEPTH  (TagDepth),
-      .COUNT_W(QueueCountW)
-  ) u_sdev_tag (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sdev_in & sdev_req_in_ready & rst_n),
-      .in_ready (sdev_tag_in_ready),
-      .in_data  (read_tag),
-      .out_valid(sdev_tag_out_valid),
-      .out_ready(sdev_tag_out_ready),
-      .out_data (sdev_tag_out_data),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // read address channel
-  reg ar_valid_reg;
-  reg [IdW-1:0] ar_id_reg;
-  reg [AddrW-1:0] ar_addr_reg;
-  reg [2:0] ar_size_reg;
-  reg ar_line_reg;
-  reg [1:0] ar_turn_reg;
-
-  // the primary's device read goes first, the rest take turns
-  wire ar_load = ~ar_valid_reg | m_axi_arready;
-  wire ar_other = ar_load & ~pdev_req_out_valid;
-  wire dc_first = (ar_turn_reg == TurnDcache);
-  wire ic_first = (ar_turn_reg == TurnIcache);
-  wire sdev_first = (ar_turn_reg == TurnSdev);
-
-  wire             win_dc = dc_rd_valid & (dc_first | (ic_first & ~ic_rd_valid & ~sdev_req_out_valid)
-                                                    | (sdev_first & ~sdev_req_out_valid));
-  wire             win_ic = ic_rd_valid & (ic_first | (sdev_first & ~sdev_req_out_valid & ~dc_rd_valid)
-                                                    | (dc_first & ~dc_rd_valid));
-  wire             win_sdev = sdev_req_out_valid & (sdev_first | (dc_first & ~dc_rd_valid & ~ic_rd_valid)
-                                                              | (ic_first & ~ic_rd_valid));
-
-  wire ar_take_pdev = ar_load & pdev_req_out_valid;
-  wire ar_take_dc = ar_other & win_dc;
-  wire ar_take_ic = ar_other & win_ic;
-  wire ar_take_sdev = ar_other & win_sdev;
-
-  assign pdev_req_out_ready = ar_take_pdev;
-  assign sdev_req_out_ready = ar_take_sdev;
-  assign dc_rd_ready        = rst_n & ar_take_dc;
-  assign ic_rd_ready        = rst_n & ar_take_ic;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_reg <= 1'b0;
-      ar_turn_reg  <= TurnDcache;
-    end else begin
-      if (ar_load) begin
-        ar_valid_reg <= pdev_req_out_valid | dc_rd_valid | ic_rd_valid | sdev_req_out_valid;
-      end
-      if (ar_take_dc) begin
-        ar_turn_reg <= TurnIcache;
-      end else if (ar_take_ic) begin
-        ar_turn_reg <= TurnSdev;
-      end else if (ar_take_sdev) begin
-        ar_turn_reg <= TurnDcache;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_take_pdev) begin
-      ar_id_reg   <= IdPdev;
-      ar_addr_reg <= pdev_req_out_data[SizeW+:AddrW];
-      ar_size_reg <= {1'b0, pdev_req_out_data[SizeW-1:0]};
-      ar_line_reg <= 1'b0;
-    end else if (ar_take_dc) begin
-      ar_id_reg   <= IdMshr0 | {1'b0, dc_rd_mshr};
-      ar_addr_reg <= dc_rd_addr;
-      ar_size_reg <= SizeLine;
-      ar_line_reg <= 1'b1;
-    end else if (ar_take_ic) begin
-      ar_id_reg   <= IdIfill0 | {2'b00, ic_rd_slot};
-      ar_addr_reg <= ic_rd_addr;
-      ar_size_reg <= SizeLine;
-      ar_line_reg <= 1'b1;
-    end else if (ar_take_sdev) begin
-      ar_id_reg   <= IdSdev;
-      ar_addr_reg <= sdev_req_out_data[SizeW+:AddrW];
-      ar_size_reg <= {1'b0, sdev_req_out_data[SizeW-1:0]};
-      ar_line_reg <= 1'b0;
-    end
-  end
-
-  assign m_axi_arvalid = rst_n & ar_valid_reg;
-  assign m_axi_arid    = ar_id_reg;
-  assign m_axi_araddr  = ar_addr_reg;
-  assign m_axi_arlen   = ar_line_reg ? LenLine : 8'd0;
-  assign m_axi_arsize  = ar_size_reg;
-  assign m_axi_arburst = `DKD_AXI_BURST_INCR;
-  assign m_axi_arlock  = 1'b0;
-  assign m_axi_arcache = 4'd0;
-  assign m_axi_arprot  = 3'd0;
-
-  // read responses, in order per id and interleaved across ids
-  wire r_take = rst_n & m_axi_rvalid;
-  wire r_pdev = r_take & (m_axi_rid == IdPdev);
-  wire r_sdev = r_take & (m_axi_rid == IdSdev);
-  wire r_line = r_take & ~r_pdev & ~r_sdev;
-
-  assign pdev_tag_out_ready = r_pdev;
-  assign sdev_tag_out_ready = r_sdev;
-  assign m_axi_rready       = rst_n;
-
-  wire [ TagW-1:0] r_tag = r_pdev ? pdev_tag_out_data : sdev_tag_out_data;
-  wire [LaneW-1:0] r_lane = r_tag[CtxW+:LaneW];
-
-  reg              drr_valid_reg;
-  reg  [ CtxW-1:0] drr_ctx_reg;
-  reg              drr_debug_reg;
-  reg  [ Xlen-1:0] drr_data_reg;
-  reg              drr_err_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drr_valid_reg <= 1'b0;
-    end else begin
-      drr_valid_reg <= (r_pdev & pdev_tag_out_valid) | (r_sdev & sdev_tag_out_valid);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r_pdev | r_sdev) begin
-      drr_ctx_reg   <= r_tag[CtxW-1:0];
-      drr_debug_reg <= r_tag[TagW-1];
-      drr_data_reg  <= m_axi_rdata[r_lane*Xlen+:Xlen];
-      drr_err_reg   <= m_axi_rresp[1];
-    end
-  end
-
-  assign drr_valid = drr_valid_reg;
-  assign drr_ctx   = drr_ctx_reg;
-  assign drr_debug = drr_debug_reg;
-  assign drr_data  = drr_data_reg;
-  assign drr_err   = drr_err_reg;
-
-  // line beats, counted per id
-  reg  [NumLineId*BeatW-1:0] beat_count_reg;
-  reg                        beat_valid_reg;
-  reg  [            IdW-1:0] beat_id_reg;
-  reg  [          BeatW-1:0] beat_index_reg;
-  reg  [          DataW-1:0] beat_data_reg;
-  reg                        beat_err_reg;
-  reg                        beat_last_reg;
-
-  wire [          BeatW-1:0] r_index = beat_count_reg[m_axi_rid*BeatW+:BeatW];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_count_reg <= {NumLineId * BeatW{1'b0}};
-      beat_valid_reg <= 1'b0;
-    end else begin
-      beat_valid_reg <= r_line;
-      if (r_line) begin
-        beat_count_reg[m_axi_rid*BeatW+:BeatW] <= m_axi_rlast ? {BeatW{1'b0}} : r_index + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r_line) begin
-      beat_id_reg    <= m_axi_rid;
-      beat_index_reg <= r_index;
-      beat_data_reg  <= m_axi_rdata;
-      beat_err_reg   <= m_axi_rresp[1];
-      beat_last_reg  <= m_axi_rlast;
-    end
-  end
-
-  assign line_beat_valid = beat_valid_reg;
-  assign line_beat_id    = beat_id_reg;
-  assign line_beat_index = beat_index_reg;
-  assign line_beat_data  = beat_data_reg;
-  assign line_beat_err   = beat_err_reg;
-  assign line_beat_last  = beat_last_reg;
-
-  // device writes, the address, data and response queues fill together
-  wire             aw_in_ready;
-  wire             aw_out_valid;
-  wire             aw_out_ready;
-  wire [ ReqW-1:0] aw_out_data;
-  wire             w_in_ready;
-  wire             w_out_valid;
-  wire             w_out_ready;
-  wire [WordW-1:0] w_out_data;
-  wire             b_in_ready;
-  wire             b_out_valid;
-  wire             b_out_ready;
-  wire [   CtxW:0] b_out_data;
-
-  wire             write_ok = rst_n & dw_valid;
-
-  assign dw_ready = rst_n & aw_in_ready & w_in_ready & b_in_ready;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // occupancy is not needed here
-  dkd_fifo #(
-      .WIDTH  (ReqW),
-      .DEPTH  (ReqDepth),
-      .COUNT_W(QueueCountW)
-  ) u_aw (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (write_ok & w_in_ready & b_in_ready),
-      .in_ready (aw_in_ready),
-      .in_data  ({dw_addr, dw_size}),
-      .out_valid(aw_out_valid),
-      .out_ready(aw_out_ready),
-      .out_data (aw_out_data),
-      .count    ()
-  );
-
-  dkd_fifo #(
-      .WIDTH  (WordW),
-      .DEPTH  (ReqDepth),
-      .COUNT_W(QueueCountW)
-  ) u_w (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (write_ok & aw_in_ready & b_in_ready),
-      .in_ready (w_in_ready),
-      .in_data  ({dw_addr[3:2], dw_strb, dw_data}),
-      .out_valid(w_out_valid),
-      .out_ready(w_out_ready),
-      .out_data (w_out_data),
-      .count    ()
-  );
-
-  dkd_fifo #(
-      .WIDTH  (CtxW + 1),
-      .DEPTH  (TagDepth),
-      .COUNT_W(QueueCountW)
-  ) u_b (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (write_ok & aw_in_ready & w_in_ready),
-      .in_ready (b_in_ready),
-      .in_data  ({dw_debug, dw_ctx}),
-      .out_valid(b_out_valid),
-      .out_ready(b_out_ready),
-      .out_data (b_out_data),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // write-back line buffer
-  reg                wb_full_reg;
-  reg                wb_aw_done_reg;
-  reg                wb_w_done_reg;
-  reg  [        1:0] wb_tag_reg;
-  reg  [  AddrW-1:0] wb_addr_reg;
-  reg  [4*DataW-1:0] wb_data_reg;
-  reg  [  BeatW-1:0] wb_beat_reg;
-
-  wire               wb_load = rst_n & dc_wb_valid & ~wb_full_reg;
-  wire               wb_aw_want = wb_full_reg & ~wb_aw_done_reg;
-
-  assign dc_wb_ready = rst_n & ~wb_full_reg;
-
-  // write address channel: a choice stays until accepted, and its data
-  // order is recorded when it is first presented
-  reg  aw_hold_reg;
-  reg  aw_hold_wb_reg;
-  reg  wb_first_reg;
-
-  wire order_in_ready;
-  wire order_out_valid;
-  wire order_out_ready;
-  wire order_out_wb;
-
-  wire aw_pick_wb = wb_aw_want & (~aw_out_valid | wb_first_reg);
-  wire aw_new = ~aw_hold_reg & (aw_out_valid | wb_aw_want) & order_in_ready;
-  wire aw_valid = rst_n & (aw_hold_reg | aw_new);
-  wire aw_is_wb = aw_hold_reg ? aw_hold_wb_reg : aw_pick_wb;
-  wire aw_done = aw_valid & m_axi_awready;
-
-  assign aw_out_ready = aw_done & ~aw_is_wb;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_hold_reg    <= 1'b0;
-      aw_hold_wb_reg <= 1'b0;
-      wb_first_reg   <= 1'b0;
-    end else begin
-      aw_hold_reg <= aw_valid & ~m_axi_awready;
-      if (aw_valid) begin
-        aw_hold_wb_reg <= aw_is_wb;
-      end
-      if (aw_done & aw_is_wb) begin
-        wb_first_reg <= 1'b0;
-      end else if (aw_done & wb_aw_want) begin
-        wb_first_reg <= 1'b1;
-      end
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // occupancy is not needed here
-  dkd_fifo #(
-      .WIDTH  (1),
-      .DEPTH  (OrderDepth),
-      .COUNT_W(OrderCountW)
-  ) u_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rst_n & aw_new),
-      .in_ready (order_in_ready),
-      .in_data  (aw_pick_wb),
-      .out_valid(order_out_valid),
-      .out_ready(order_out_ready),
-      .out_data (order_out_wb),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  wire [SizeW-1:0] dev_aw_size = aw_out_data[SizeW-1:0];
-
-  assign m_axi_awvalid = aw_valid;
-  assign m_axi_awid    = aw_is_wb ? (IdWb0 | {1'b0, wb_tag_reg}) : IdWdev;
-  assign m_axi_awaddr  = aw_is_wb ? wb_addr_reg : aw_out_data[SizeW+:AddrW];
-  assign m_axi_awlen   = aw_is_wb ? LenLine : 8'd0;
-  assign m_axi_awsize  = aw_is_wb ? SizeLine : {1'b0, dev_aw_size};
-  assign m_axi_awburst = `DKD_AXI_BURST_INCR;
-  assign m_axi_awlock  = 1'b0;
-  assign m_axi_awcache = 4'd0;
-  assign m_axi_awprot  = 3'd0;
-
-  // write data in address order
-  wire w_is_wb = order_out_wb;
-  wire w_valid = rst_n & order_out_valid & (w_is_wb ? (wb_full_reg & ~wb_w_done_reg) : w_out_valid);
-  wire w_last = ~w_is_wb | (wb_beat_reg == LenLine[BeatW-1:0]);
-  wire w_done = w_valid & m_axi_wready;
-  wire wb_w_end = w_done & w_is_wb & w_last;
-  wire wb_aw_end = aw_done & aw_is_wb;
-
-  assign order_out_ready = w_done & w_last;
-  assign w_out_ready     = w_done & ~w_is_wb;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_full_reg    <= 1'b0;
-      wb_aw_done_reg <= 1'b0;
-      wb_w_done_reg  <= 1'b0;
-      wb_beat_reg    <= {BeatW{1'b0}};
-    end else if (wb_load) begin
-      wb_full_reg    <= 1'b1;
-      wb_aw_done_reg <= 1'b0;
-      wb_w_done_reg  <= 1'b0;
-      wb_beat_reg    <= {BeatW{1'b0}};
-    end else begin
-      if ((wb_aw_end | wb_aw_done_reg) & (wb_w_end | wb_w_done_reg)) begin
-        wb_full_reg <= 1'b0;
-      end
-      if (wb_aw_end) begin
-        wb_aw_done_reg <= 1'b1;
-      end
-      if (wb_w_end) begin
-        wb_w_done_reg <= 1'b1;
-      end
-      if (w_done & w_is_wb) begin
-        wb_beat_reg <= wb_beat_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_load) begin
-      wb_tag_reg  <= dc_wb_tag;
-      wb_addr_reg <= dc_wb_addr;
-      wb_data_reg <= dc_wb_data;
-    end
-  end
-
-  wire [LaneW-1:0] w_lane = w_out_data[Xlen+4+:LaneW];
-  wire [      3:0] w_strb = w_out_data[Xlen+:4];
-  wire [ Xlen-1:0] w_word = w_out_data[Xlen-1:0];
-
-  assign m_axi_wvalid = w_valid;
-  assign m_axi_wdata = w_is_wb ? wb_data_reg[wb_beat_reg*DataW+:DataW] : {NumLane{w_word}};
-  assign m_axi_wstrb  = w_is_wb ? {DataW / 8{1'b1}}
-                                : {{(NumLane - 1) * 4{1'b0}}, w_strb} << (w_lane * 4);
-  assign m_axi_wlast = w_last;
-
-  // write responses, matched by id
-  wire b_take = rst_n & m_axi_bvalid;
-  wire b_dev = b_take & (m_axi_bid == IdWdev);
-  wire b_wb = b_take & m_axi_bid[IdW-1];
-
-  assign b_out_ready  = b_dev;
-  assign m_axi_bready = rst_n;
-
-  reg            dwr_valid_reg;
-  reg [CtxW-1:0] dwr_ctx_reg;
-  reg            dwr_debug_reg;
-  reg            dwr_err_reg;
-  reg            wb_resp_valid_reg;
-  reg [     1:0] wb_resp_tag_reg;
-  reg            wb_resp_err_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dwr_valid_reg     <= 1'b0;
-      wb_resp_valid_reg <= 1'b0;
-    end else begin
-      dwr_valid_reg     <= b_dev & b_out_valid;
-      wb_resp_valid_reg <= b_wb;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (b_dev) begin
-      dwr_ctx_reg   <= b_out_data[CtxW-1:0];
-      dwr_debug_reg <= b_out_data[CtxW];
-      dwr_err_reg   <= m_axi_bresp[1];
-    end
-    if (b_wb) begin
-      wb_resp_tag_reg <= m_axi_bid[1:0];
-      wb_resp_err_reg <= m_axi_bresp[1];
-    end
-  end
-
-  assign dwr_valid        = dwr_valid_reg;
-  assign dwr_ctx          = dwr_ctx_reg;
-  assign dwr_debug        = dwr_debug_reg;
-  assign dwr_err          = dwr_err_reg;
-  assign dc_wb_resp_valid = wb_resp_valid_reg;
-  assign dc_wb_resp_tag   = wb_resp_tag_reg;
-  assign dc_wb_resp_err   = wb_resp_err_reg;
 
 endmodule

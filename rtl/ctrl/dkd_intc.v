@@ -32,6 +32,8 @@ module dkd_intc (
   localparam integer CandW = PrioW + SrcW;
   localparam integer GroupSize = 8;
   localparam integer NumGroup = NumSrc / GroupSize;
+  localparam integer GroupW = 3;
+  localparam integer EntryW = PrioW + SrcW - GroupW;
   localparam integer CodeW = 7;
   localparam [CodeW-1:0] CodeBase = `DKD_IRQ_SRC_BASE;
 
@@ -43,24 +45,24 @@ module dkd_intc (
   localparam [15:0] OffLevelLo = `DKD_SR_INTC_LEVEL_LO;
   localparam [15:0] OffLevelHi = `DKD_SR_INTC_LEVEL_HI;
 
-  reg [               NumSrc-1:0] src_reg;
-  reg [               NumSrc-1:0] src_prev_reg;
-  reg [               NumSrc-1:0] edge_pend_reg;
-  reg [               NumSrc-1:0] clear_d1_reg;
-  reg [               NumSrc-1:0] clear_d2_reg;
+  reg [                NumSrc-1:0] src_reg;
+  reg [                NumSrc-1:0] src_prev_reg;
+  reg [                NumSrc-1:0] edge_pend_reg;
+  reg [                NumSrc-1:0] clear_d1_reg;
+  reg [                NumSrc-1:0] clear_d2_reg;
 
-  reg [         NumSrc*PrioW-1:0] cfg_prio_reg;
-  reg [               NumSrc-1:0] cfg_edge_reg;
-  reg [               NumSrc-1:0] cfg_en_reg;
-  reg [          NumSrc*CtxW-1:0] cfg_target_reg;
-  reg [         NumCtx*PrioW-1:0] thresh_reg;
+  reg [          NumSrc*PrioW-1:0] cfg_prio_reg;
+  reg [                NumSrc-1:0] cfg_edge_reg;
+  reg [                NumSrc-1:0] cfg_en_reg;
+  reg [           NumSrc*CtxW-1:0] cfg_target_reg;
+  reg [          NumCtx*PrioW-1:0] thresh_reg;
 
-  reg [NumCtx*NumGroup*CandW-1:0] group_best_reg;
-  reg [               NumCtx-1:0] any_reg;
-  reg [         NumCtx*CandW-1:0] win_reg;
+  reg [NumCtx*NumGroup*EntryW-1:0] group_best_reg;
+  reg [                NumCtx-1:0] any_reg;
+  reg [          NumCtx*CandW-1:0] win_reg;
 
-  reg [                     31:0] rdata_reg;
-  reg                             err_reg;
+  reg [                      31:0] rdata_reg;
+  reg                              err_reg;
 
   // best candidate of two, the lower source number wins a tie
   function automatic [CandW-1:0] pick;
@@ -73,10 +75,10 @@ module dkd_intc (
 
   // Within a group the highest priority is found one bit at a time from the top,
   // dropping every source that lacks a bit the others have. This takes less
-  // logic than a tree of comparisons and gives the same winner.
-  function automatic [CandW-1:0] group_winner;
+  // logic than a tree of comparisons and gives the same winner. The group number
+  // is added back in stage 2.
+  function automatic [EntryW-1:0] group_winner;
     input [GroupSize*PrioW-1:0] prio;
-    input [2:0] group;
     reg [GroupSize-1:0] alive;
     reg [PrioW-1:0] best;
     reg [2:0] first;
@@ -102,7 +104,7 @@ module dkd_intc (
           found = 1'b1;
         end
       end
-      group_winner = (best != {PrioW{1'b0}}) ? {best, group, first} : {CandW{1'b0}};
+      group_winner = (best != {PrioW{1'b0}}) ? {best, first} : {EntryW{1'b0}};
     end
   endfunction
 
@@ -165,7 +167,7 @@ module dkd_intc (
 
       assign win_valid[c] = (prio != {PrioW{1'b0}});
       assign src_onehot[c*NumSrc+:NumSrc] = {{(NumSrc - 1) {1'b0}}, 1'b1} << src;
-      assign win_stale[c] = |(recent_clear & src_onehot[c*NumSrc+:NumSrc]);
+      assign win_stale[c] = recent_clear[src];
       assign irq_req[c] = win_valid[c] & ~win_stale[c] & (prio > level) & ctx_irq_en[c];
       assign irq_code[c*CodeW+:CodeW] = CodeBase + {1'b0, src};
       assign irq_prio[c*PrioW+:PrioW] = prio;
@@ -232,19 +234,19 @@ module dkd_intc (
   end
 
   // stage 1, eligibility and groups of eight
-  reg     [NumCtx*NumGroup*CandW-1:0] group_best_next;
-  reg     [               NumCtx-1:0] any_next;
-  reg     [      GroupSize*PrioW-1:0] group_prio;
-  reg     [                PrioW-1:0] src_prio;
-  reg     [                 CtxW-1:0] src_target;
-  reg                                 eligible;
-  integer                             ci;
-  integer                             gi;
-  integer                             si;
+  reg     [NumCtx*NumGroup*EntryW-1:0] group_best_next;
+  reg     [                NumCtx-1:0] any_next;
+  reg     [       GroupSize*PrioW-1:0] group_prio;
+  reg     [                 PrioW-1:0] src_prio;
+  reg     [                  CtxW-1:0] src_target;
+  reg                                  eligible;
+  integer                              ci;
+  integer                              gi;
+  integer                              si;
 
   // a source is compared once, against the threshold of its own target
-  reg     [               NumSrc-1:0] src_eligible;
-  integer                             ei;
+  reg     [                NumSrc-1:0] src_eligible;
+  integer                              ei;
 
   always @* begin
     for (ei = 0; ei < NumSrc; ei = ei + 1) begin
@@ -256,7 +258,7 @@ module dkd_intc (
 
   always @* begin
     any_next = {NumCtx{1'b0}};
-    group_best_next = {NumCtx * NumGroup * CandW{1'b0}};
+    group_best_next = {NumCtx * NumGroup * EntryW{1'b0}};
     group_prio = {GroupSize * PrioW{1'b0}};
     for (ci = 0; ci < NumCtx; ci = ci + 1) begin
       for (gi = 0; gi < NumGroup; gi = gi + 1) begin
@@ -267,25 +269,34 @@ module dkd_intc (
           group_prio[si*PrioW+:PrioW] = eligible ? src_prio : {PrioW{1'b0}};
           any_next[ci] = any_next[ci] | eligible;
         end
-        group_best_next[(ci*NumGroup+gi)*CandW+:CandW] = group_winner(group_prio, gi[2:0]);
+        group_best_next[(ci*NumGroup+gi)*EntryW+:EntryW] = group_winner(group_prio);
       end
     end
   end
 
-  // stage 2, best of the eight group winners
+  // stage 2, best of the eight group winners. A group without a candidate has priority 0 and
+  // wins only when every group is empty, and then group 0 gives the all-zero winner.
   wire [NumCtx*CandW-1:0] win_next;
+  wire [NumCtx*NumGroup*CandW-1:0] group_cand;
 
+  genvar g;
   generate
     for (c = 0; c < NumCtx; c = c + 1) begin : g_stage2
-      assign win_next[c*CandW+:CandW] = best_of_group(
-          group_best_reg[c*NumGroup*CandW+:NumGroup*CandW]
-      );
+      for (g = 0; g < NumGroup; g = g + 1) begin : g_group
+        localparam [GroupW-1:0] GroupId = g;
+        wire [EntryW-1:0] entry = group_best_reg[(c*NumGroup+g)*EntryW+:EntryW];
+
+        assign group_cand[(c*NumGroup+g)*CandW+:CandW] = {
+          entry[EntryW-1-:PrioW], GroupId, entry[SrcW-GroupW-1:0]
+        };
+      end
+      assign win_next[c*CandW+:CandW] = best_of_group(group_cand[c*NumGroup*CandW+:NumGroup*CandW]);
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      group_best_reg <= {NumCtx * NumGroup * CandW{1'b0}};
+      group_best_reg <= {NumCtx * NumGroup * EntryW{1'b0}};
       any_reg        <= {NumCtx{1'b0}};
       win_reg        <= {NumCtx * CandW{1'b0}};
     end else begin

@@ -144,12 +144,11 @@ module dkd_pipe (
     output wire [                `DKD_NCTX-1:0] mpu_load_fault,
     output wire [                `DKD_NCTX-1:0] mpu_store_fault,
     output wire [                `DKD_NCTX-1:0] csr_pend,
+    output wire [                `DKD_NCTX-1:0] trap_event,
 
     // debug run control and triggers
     input  wire [             `DKD_NCTX-1:0] fe_head_valid,
-    input  wire [          `DKD_NCTX*32-1:0] fe_head_pc,
-    input  wire [       `DKD_DBG_NBP*28-1:0] bp_addr,
-    input  wire [`DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask,
+    input  wire [             `DKD_NCTX-1:0] fe_head_bp,
     input  wire [             `DKD_NCTX-1:0] dbg_step,
     input  wire [             `DKD_NCTX-1:0] dbg_cfg_ebreak,
     input  wire [             `DKD_NCTX-1:0] dbg_cfg_stepie,
@@ -644,6 +643,14 @@ module dkd_pipe (
   wire mret_valid;
   wire [CtxW-1:0] mret_ctx;
 
+  // trap entries and returns, per context
+  genvar t;
+  generate
+    for (t = 0; t < NCtx; t = t + 1) begin : g_trap_event
+      assign trap_event[t] = (trap_valid && (trap_ctx == t)) || (mret_valid && (mret_ctx == t));
+    end
+  endgenerate
+
   dkd_csr u_csr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -863,9 +870,7 @@ module dkd_pipe (
       .csr_pend(csr_pend),
       .stage_busy(stage_busy),
       .fe_head_valid(fe_head_valid),
-      .fe_head_pc(fe_head_pc),
-      .bp_addr(bp_addr),
-      .bp_mask(bp_mask),
+      .fe_head_bp(fe_head_bp),
       .dbg_step(dbg_step),
       .dbg_cfg_ebreak(dbg_cfg_ebreak),
       .dbg_cfg_stepie(dbg_cfg_stepie),

@@ -153,22 +153,17 @@ module dkd_trap (
     output wire [   `DKD_NCTX-1:0] csr_pend,
 
     // debug
-    input  wire [             `DKD_NCTX-1:0] stage_busy,
-    input  wire [             `DKD_NCTX-1:0] fe_head_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // breakpoints compare packet addresses
-    input  wire [          `DKD_NCTX*32-1:0] fe_head_pc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [       `DKD_DBG_NBP*28-1:0] bp_addr,
-    input  wire [`DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask,
-    input  wire [             `DKD_NCTX-1:0] dbg_step,
-    input  wire [             `DKD_NCTX-1:0] dbg_cfg_ebreak,
-    input  wire [             `DKD_NCTX-1:0] dbg_cfg_stepie,
-    output wire [             `DKD_NCTX-1:0] halt_event,
-    output wire [           `DKD_NCTX*3-1:0] halt_code,
-    output wire [             `DKD_NCTX-1:0] ctx_quiet,
-    output wire [             `DKD_NCTX-1:0] trig_skip,
-    output wire [  `DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq,
+    input  wire [           `DKD_NCTX-1:0] stage_busy,
+    input  wire [           `DKD_NCTX-1:0] fe_head_valid,
+    input  wire [           `DKD_NCTX-1:0] fe_head_bp,
+    input  wire [           `DKD_NCTX-1:0] dbg_step,
+    input  wire [           `DKD_NCTX-1:0] dbg_cfg_ebreak,
+    input  wire [           `DKD_NCTX-1:0] dbg_cfg_stepie,
+    output wire [           `DKD_NCTX-1:0] halt_event,
+    output wire [         `DKD_NCTX*3-1:0] halt_code,
+    output wire [           `DKD_NCTX-1:0] ctx_quiet,
+    output wire [           `DKD_NCTX-1:0] trig_skip,
+    output wire [`DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq,
 
     // counters
     output wire [  `DKD_NCTX-1:0] cnt_retire_pkt,
@@ -253,23 +248,6 @@ module dkd_trap (
       mg_kill_young <= fl_kill_young;
       mg_kill_seq   <= fl_seq;
       mg_redirect   <= fe_redirect_valid;
-    end
-  end
-
-  // breakpoints on the head packet of each context
-  reg [NCtx-1:0] head_bp;
-  integer bp_ctx;
-  integer bp_index;
-
-  always @(*) begin
-    head_bp = {NCtx{1'b0}};
-    for (bp_ctx = 0; bp_ctx < NCtx; bp_ctx = bp_ctx + 1) begin
-      for (bp_index = 0; bp_index < `DKD_DBG_NBP; bp_index = bp_index + 1) begin
-        if (bp_mask[bp_index*NCtx+bp_ctx]
-            && (bp_addr[bp_index*28+:28] == fe_head_pc[bp_ctx*XLen+4+:28])) begin
-          head_bp[bp_ctx] = 1'b1;
-        end
-      end
     end
   end
 
@@ -365,7 +343,7 @@ module dkd_trap (
           .csr_pend(csr_pend_any[ctx]),
           .stage_busy(stage_busy[ctx]),
           .head_valid(fe_head_valid[ctx]),
-          .head_bp(head_bp[ctx]),
+          .head_bp(fe_head_bp[ctx]),
           .dbg_step(dbg_step[ctx]),
           .dbg_cfg_ebreak(dbg_cfg_ebreak[ctx]),
           .dbg_cfg_stepie(dbg_cfg_stepie[ctx]),

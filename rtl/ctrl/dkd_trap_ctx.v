@@ -197,22 +197,17 @@ module dkd_trap_ctx #(
   localparam integer AccW = `DKD_ACC_W;
   localparam integer AccIdxW = $clog2(`DKD_NACC);
   localparam integer RegW = 5;
-  localparam integer PosW = 2;
   localparam integer NposW = 3;
   localparam integer CodeW = 7;
   localparam integer NReg = 32;
   localparam integer CsrNumW = 12;
   localparam integer AlignW = $clog2(`DKD_PKT_BYTES);
   localparam integer DivPort = 2;
-  localparam integer LsPort = 3;
   localparam [CtxW-1:0] CtxId = CTX_ID[CtxW-1:0];
   localparam [SeqW-1:0] YoungSpan = 4'd8;
   localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
   localparam [CodeW-1:0] CodeSched = `DKD_IRQ_CODE_SCHED;
   localparam [CodeW-1:0] CodeBuserr = `DKD_IRQ_CODE_BUSERR;
-  localparam [11:0] MpuAddrCsr = `DKD_CSR_MPUADDR0;
-  localparam [11:0] MpuCfgCsr = `DKD_CSR_MPUCFG0;
-  localparam integer TidW = `DKD_TID_W;
   localparam integer ArgPort = 0;
   localparam [RegW-1:0] RegA0 = 5'd10;
 
@@ -227,34 +222,6 @@ module dkd_trap_ctx #(
     end
   endfunction
 
-  genvar slot;
-
-  // commit state
-  reg hold_pkt_reg;
-  reg [SeqW-1:0] hold_seq_reg;
-  reg [XLen-1:0] hold_pc_reg;
-  reg [NposW-1:0] hold_npos_reg;
-  reg hold_last_reg;
-  reg [NSlot-1:0] hold_we_reg;
-  reg [RegW-1:0] hold_rd_reg[0:NSlot-1];
-  reg [XLen-1:0] hold_data_reg[0:NSlot-1];
-  reg hold_acc_we_reg;
-  reg [AccIdxW-1:0] hold_acc_reg;
-  reg [AccW-1:0] hold_acc_data_reg;
-  reg hold_s3_reg;
-  reg [XLen-1:0] hold_next_pc_reg;
-  reg hold_mret_reg;
-  reg hold_wfi_reg;
-  reg hold_fencei_reg;
-  reg hold_csr_we_reg;
-  reg [CsrNumW-1:0] hold_csr_addr_reg;
-  reg [XLen-1:0] hold_csr_wdata_reg;
-  reg wait_reg;
-  reg [RegW-1:0] wait_rd_reg;
-  reg wait_we_reg;
-  reg thr_wait_reg;
-  reg [RegW-1:0] thr_rd_reg;
-  reg thr_we_reg;
   reg [XLen-1:0] ctx_pc_reg;
   reg stopped_reg;
   reg take_reg;
@@ -285,52 +252,114 @@ module dkd_trap_ctx #(
     end
   end
 
-  // wb slots of this context, all of one packet
-  wire [NSlot-1:0] slot_hit;
-  for (slot = 0; slot < NSlot; slot = slot + 1) begin : g_hit
-    assign slot_hit[slot] = wb_valid[slot] && (wb_ctx[slot*CtxW+:CtxW] == CtxId);
-  end
-  wire wb_any = |slot_hit;
-  wire s3_hit = slot_hit[LsPort];
-  wire s2_hit = slot_hit[DivPort];
 
-  reg [SeqW-1:0] pkt_seq;
-  reg [XLen-1:0] pkt_pc;
-  reg [NposW-1:0] pkt_npos;
-  reg pkt_last;
-  reg [NSlot-1:0] port_wb_we;
-  reg [NSlot*RegW-1:0] port_wb_rd;
-  reg [NSlot*XLen-1:0] port_wb_data;
-  integer src;
-  integer pos;
+  // wb packet, hold registers and the packet to commit
+  wire [SeqW-1:0] pkt_seq;
+  wire [XLen-1:0] pkt_pc;
+  wire exc_wb;
+  wire exc_wait;
+  wire wait_new;
+  wire thr_fin;
+  wire complete;
+  wire [SeqW-1:0] cm_pkt_seq;
+  wire [XLen-1:0] cm_pkt_pc;
+  wire [NposW-1:0] cm_pkt_npos;
+  wire eff_mret;
+  wire eff_wfi;
+  wire eff_fencei;
+  wire eff_csr_we;
+  wire [CsrNumW-1:0] eff_csr_addr;
+  wire [XLen-1:0] eff_csr_wdata;
+  wire eff_refetch;
+  wire [XLen-1:0] eff_next_pc;
+  wire [NSlot-1:0] commit_we;
+  wire [NSlot*RegW-1:0] port_rd;
+  wire [NSlot*XLen-1:0] port_data;
+  wire cm_acc_we;
+  wire [AccIdxW-1:0] cm_acc;
+  wire [AccW-1:0] cm_acc_data;
+  wire pkt_held;
+  wire load_wait;
+  wire [RegW-1:0] load_wait_rd;
+  wire load_wait_we;
+  wire thr_wait;
+  wire kill_ctx;
+  wire ev_commit;
 
-  always @(*) begin
-    pos = 0;
-    pkt_seq = {SeqW{1'b0}};
-    pkt_pc = {XLen{1'b0}};
-    pkt_npos = {NposW{1'b0}};
-    pkt_last = 1'b0;
-    port_wb_we = {NSlot{1'b0}};
-    port_wb_rd = {NSlot * RegW{1'b0}};
-    port_wb_data = {NSlot * XLen{1'b0}};
-    for (src = 0; src < NSlot; src = src + 1) begin
-      if (slot_hit[src]) begin
-        pkt_seq  = pkt_seq | wb_seq[src*SeqW+:SeqW];
-        pkt_pc   = pkt_pc | wb_pc[src*XLen+:XLen];
-        pkt_npos = pkt_npos | wb_npos[src*NposW+:NposW];
-        pkt_last = pkt_last | wb_last[src];
-        if (wb_rd_we[src]) begin
-          for (pos = 0; pos < NSlot; pos = pos + 1) begin
-            if (wb_pos[src*PosW+:PosW] == pos[PosW-1:0]) begin
-              port_wb_we[pos] = 1'b1;
-              port_wb_rd[pos*RegW+:RegW] = wb_rd[src*RegW+:RegW];
-              port_wb_data[pos*XLen+:XLen] = wb_data[src*XLen+:XLen];
-            end
-          end
-        end
-      end
-    end
-  end
+  dkd_trap_commit #(
+      .CTX_ID(CTX_ID)
+  ) u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_valid(wb_valid),
+      .wb_ctx(wb_ctx),
+      .wb_pos(wb_pos),
+      .wb_seq(wb_seq),
+      .wb_pc(wb_pc),
+      .wb_last(wb_last),
+      .wb_npos(wb_npos),
+      .wb_rd(wb_rd),
+      .wb_rd_we(wb_rd_we),
+      .wb_data(wb_data),
+      .wb_acc_we(wb_acc_we),
+      .wb_acc(wb_acc),
+      .wb_acc_data(wb_acc_data),
+      .wb_exc(wb_exc),
+      .wb_wait(wb_wait),
+      .wb_wait_rd(wb_wait_rd),
+      .wb_wait_we(wb_wait_we),
+      .wb_next_pc(wb_next_pc),
+      .wb_mret(wb_mret),
+      .wb_wfi(wb_wfi),
+      .wb_fencei(wb_fencei),
+      .wb_csr_we(wb_csr_we),
+      .wb_csr_addr(wb_csr_addr),
+      .wb_csr_wdata(wb_csr_wdata),
+      .wb_thr(wb_thr),
+      .ls_wb_done(ls_wb_done),
+      .ls_wb_rdata(ls_wb_rdata),
+      .ls_wb_fault(ls_wb_fault),
+      .thr_done(thr_done),
+      .thr_result(thr_result),
+      .kill_ctx(kill_ctx),
+      .ev_commit(ev_commit),
+      .pkt_seq(pkt_seq),
+      .pkt_pc(pkt_pc),
+      .exc_wb(exc_wb),
+      .exc_wait(exc_wait),
+      .wait_new(wait_new),
+      .thr_fin(thr_fin),
+      .complete(complete),
+      .cm_pkt_seq(cm_pkt_seq),
+      .cm_pkt_pc(cm_pkt_pc),
+      .cm_pkt_npos(cm_pkt_npos),
+      .eff_mret(eff_mret),
+      .eff_wfi(eff_wfi),
+      .eff_fencei(eff_fencei),
+      .eff_csr_we(eff_csr_we),
+      .eff_csr_addr(eff_csr_addr),
+      .eff_csr_wdata(eff_csr_wdata),
+      .eff_refetch(eff_refetch),
+      .eff_next_pc(eff_next_pc),
+      .commit_we(commit_we),
+      .port_rd(port_rd),
+      .port_data(port_data),
+      .cm_acc_we(cm_acc_we),
+      .cm_acc(cm_acc),
+      .cm_acc_data(cm_acc_data),
+      .pkt_held(pkt_held),
+      .load_wait(load_wait),
+      .load_wait_rd(load_wait_rd),
+      .load_wait_we(load_wait_we),
+      .thr_wait(thr_wait),
+      .hold_valid(hold_valid),
+      .hold_rd(hold_rd),
+      .hold_seq(hold_seq),
+      .hold_data(hold_data),
+      .hold_acc_valid(hold_acc_valid),
+      .hold_acc(hold_acc),
+      .hold_acc_data(hold_acc_data)
+  );
 
   // interrupt conditions
   wire global_en = (priv == `DKD_PRIV_U) || mstatus_mie;
@@ -346,7 +375,7 @@ module dkd_trap_ctx #(
   // a breakpoint holds its packet in mg until every older packet has left wb
   wire step_hold = step_reg && (step_issued_reg || step_done_reg);
   wire bp_hit = head_valid && head_bp && !bp_skip_reg && !split_open_reg && running && !step_hold;
-  wire drained = !stage_busy && !hold_pkt_reg && !wait_reg && !csr_pend;
+  wire drained = !stage_busy && !pkt_held && !load_wait && !csr_pend;
   wire bp_halt = bp_hit && drained;
 
   // a context asleep in wfi or a join has nothing else in flight, so its halt is taken like a
@@ -366,30 +395,17 @@ module dkd_trap_ctx #(
   wire [XLen-1:0] irq_vector = vector_mode ?
       vec_base + ({{(XLen - CodeW) {1'b0}}, code} << `DKD_VEC_SHIFT) : vec_base;
 
-  // A thread operation waits at WB until the scheduler answers. Its answer holds off a
-  // boundary, because the operation has then taken effect and its packet must commit.
-  wire thr_new = s3_hit && wb_thr && !wb_exc;
-  wire thr_fin = thr_wait_reg && thr_done;
-  wire thr_after = thr_new || (thr_wait_reg && !thr_done);
 
   // irrevocable waits and pending csr updates hold off a boundary
-  wire blocked = csr_pend || (wait_reg && ls_wb_irrevocable) || thr_fin;
+  wire blocked = csr_pend || (load_wait && ls_wb_irrevocable) || thr_fin;
   wire take_now = take_reg && !blocked && (want_irq_run || want_halt);
 
   // wb events
-  wire exc_wb = s3_hit && wb_exc;
-  wire exc_wait = wait_reg && ls_wb_fault;
   wire exc_now = exc_wb || exc_wait;
-  wire wait_new = s3_hit && wb_wait && !wb_exc;
-  wire done_now = wait_reg && ls_wb_done && !ls_wb_fault;
-  wire last_seen = pkt_last || hold_last_reg;
-  wire wait_after = wait_new || (wait_reg && !done_now);
-  wire complete = (wb_any || done_now || thr_fin) && last_seen && !wait_after && !thr_after
-      && !exc_now;
 
   wire [CauseW-1:0] exc_cause = exc_wb ? wb_cause : ls_wb_cause;
   wire [XLen-1:0] exc_tval = exc_wb ? wb_tval : ls_wb_tval;
-  wire [XLen-1:0] exc_pc = wb_any ? pkt_pc : hold_pc_reg;
+  wire [XLen-1:0] exc_pc = cm_pkt_pc;
 
   // a watchpoint hit, or ebreak when debug takes it, halts instead of trapping
   wire exc_watch = exc_cause == `DKD_EXC_DBG_WATCH;
@@ -407,63 +423,15 @@ module dkd_trap_ctx #(
   wire ev_trap = quiet && exc_now && !dbg_exc;
   // a context woken from wfi has nothing at wb, so wake is left out to keep halt_done off the wake path
   wire ev_dhalt = !ev_start && !take_now && exc_now && dbg_exc;
-  wire ev_commit = quiet && complete;
+  assign ev_commit = quiet && complete;
   wire ev_wait = quiet && wait_new && !exc_now;
-  wire kill_ctx = ev_start || ev_irq || ev_halt || ev_wake || ev_trap || ev_dhalt;
+  assign kill_ctx = ev_start || ev_irq || ev_halt || ev_wake || ev_trap || ev_dhalt;
 
-  // committed packet
-  wire [SeqW-1:0] cm_pkt_seq = wb_any ? pkt_seq : hold_seq_reg;
-  wire [XLen-1:0] cm_pkt_pc = wb_any ? pkt_pc : hold_pc_reg;
-  wire [NposW-1:0] cm_pkt_npos = wb_any ? pkt_npos : hold_npos_reg;
-  wire eff_mret = s3_hit ? wb_mret : hold_s3_reg && hold_mret_reg;
-  wire eff_wfi = s3_hit ? wb_wfi : hold_s3_reg && hold_wfi_reg;
-  wire eff_fencei = s3_hit ? wb_fencei : hold_s3_reg && hold_fencei_reg;
-  wire eff_csr_we = s3_hit ? wb_csr_we : hold_s3_reg && hold_csr_we_reg;
-  wire [CsrNumW-1:0] eff_csr_addr = s3_hit ? wb_csr_addr : hold_csr_addr_reg;
-  // an mpu write refetches the next packet, so that its fetch sees the new regions
-  wire eff_mpu_we = eff_csr_we && ((eff_csr_addr[CsrNumW-1:4] == MpuAddrCsr[CsrNumW-1:4])
-                                 || (eff_csr_addr[CsrNumW-1:4] == MpuCfgCsr[CsrNumW-1:4]));
-  wire eff_refetch = eff_fencei || eff_mpu_we;
-  wire [XLen-1:0] eff_csr_wdata = s3_hit ? wb_csr_wdata : hold_csr_wdata_reg;
-  wire [XLen-1:0] eff_next_pc = s3_hit ? wb_next_pc
-      : hold_s3_reg ? hold_next_pc_reg : cm_pkt_pc + PktBytes;
   wire [XLen-1:0] cm_next_pc = eff_mret ? {mepc[XLen-1:AlignW], {AlignW{1'b0}}} : eff_next_pc;
 
   // trap entry
   wire [XLen-1:0] entry_vector = ev_irq ? irq_vector : vec_base;
 
-  // register writes by position
-  reg [NSlot-1:0] port_we;
-  reg [NSlot*RegW-1:0] port_rd;
-  reg [NSlot*XLen-1:0] port_data;
-  integer port;
-
-  always @(*) begin
-    for (port = 0; port < NSlot; port = port + 1) begin
-      if (port_wb_we[port]) begin
-        port_we[port] = 1'b1;
-        port_rd[port*RegW+:RegW] = port_wb_rd[port*RegW+:RegW];
-        port_data[port*XLen+:XLen] = port_wb_data[port*XLen+:XLen];
-      end else if ((port == LsPort) && done_now && wait_we_reg) begin
-        port_we[port] = 1'b1;
-        port_rd[port*RegW+:RegW] = wait_rd_reg;
-        port_data[port*XLen+:XLen] = ls_wb_rdata;
-      end else if ((port == LsPort) && thr_fin && thr_we_reg) begin
-        port_we[port] = 1'b1;
-        port_rd[port*RegW+:RegW] = thr_rd_reg;
-        port_data[port*XLen+:XLen] = {{(XLen - TidW) {1'b0}}, thr_result};
-      end else begin
-        port_we[port] = hold_we_reg[port];
-        port_rd[port*RegW+:RegW] = hold_rd_reg[port];
-        port_data[port*XLen+:XLen] = hold_data_reg[port];
-      end
-    end
-  end
-
-  wire [NSlot-1:0] commit_we = {NSlot{ev_commit}} & port_we;
-  wire cm_acc_we = ev_commit && ((s2_hit && wb_acc_we) || hold_acc_we_reg);
-  wire [AccIdxW-1:0] cm_acc = (s2_hit && wb_acc_we) ? wb_acc : hold_acc_reg;
-  wire [AccW-1:0] cm_acc_data = (s2_hit && wb_acc_we) ? wb_acc_data : hold_acc_data_reg;
 
   // a finished divide takes port 2 only when the commit leaves it idle, and never after an exit
   wire div_write = res_valid && !commit_we[DivPort] && !div_cancel;
@@ -657,106 +625,6 @@ module dkd_trap_ctx #(
     end
   end
 
-  // hold registers and the waiting load
-  integer entry;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_pkt_reg <= 1'b0;
-      hold_last_reg <= 1'b0;
-      hold_we_reg <= {NSlot{1'b0}};
-      hold_acc_we_reg <= 1'b0;
-      hold_s3_reg <= 1'b0;
-      hold_mret_reg <= 1'b0;
-      hold_wfi_reg <= 1'b0;
-      hold_fencei_reg <= 1'b0;
-      hold_csr_we_reg <= 1'b0;
-      hold_seq_reg <= {SeqW{1'b0}};
-      hold_pc_reg <= {XLen{1'b0}};
-      hold_npos_reg <= {NposW{1'b0}};
-      wait_reg <= 1'b0;
-      wait_we_reg <= 1'b0;
-      wait_rd_reg <= {RegW{1'b0}};
-      thr_wait_reg <= 1'b0;
-      thr_we_reg <= 1'b0;
-      thr_rd_reg <= {RegW{1'b0}};
-    end else if (kill_ctx || ev_commit) begin
-      hold_pkt_reg <= 1'b0;
-      hold_last_reg <= 1'b0;
-      hold_we_reg <= {NSlot{1'b0}};
-      hold_acc_we_reg <= 1'b0;
-      hold_s3_reg <= 1'b0;
-      wait_reg <= 1'b0;
-      thr_wait_reg <= 1'b0;
-    end else begin
-      if (thr_new) begin
-        thr_wait_reg <= 1'b1;
-        thr_rd_reg   <= wb_wait_rd;
-        thr_we_reg   <= wb_wait_we;
-      end
-      if (wb_any) begin
-        hold_pkt_reg  <= 1'b1;
-        hold_seq_reg  <= pkt_seq;
-        hold_pc_reg   <= pkt_pc;
-        hold_npos_reg <= pkt_npos;
-        if (pkt_last) begin
-          hold_last_reg <= 1'b1;
-        end
-        for (entry = 0; entry < NSlot; entry = entry + 1) begin
-          if (port_wb_we[entry]) begin
-            hold_we_reg[entry] <= 1'b1;
-          end
-        end
-        if (s2_hit && wb_acc_we) begin
-          hold_acc_we_reg <= 1'b1;
-        end
-        if (s3_hit) begin
-          hold_s3_reg <= 1'b1;
-          hold_next_pc_reg <= wb_next_pc;
-          hold_mret_reg <= wb_mret;
-          hold_wfi_reg <= wb_wfi;
-          hold_fencei_reg <= wb_fencei;
-          hold_csr_we_reg <= wb_csr_we;
-        end
-      end
-      if (wait_new) begin
-        wait_reg <= 1'b1;
-        wait_rd_reg <= wb_wait_rd;
-        wait_we_reg <= wb_wait_we;
-      end else if (done_now) begin
-        wait_reg <= 1'b0;
-        if (wait_we_reg) begin
-          hold_we_reg[LsPort] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // held values, written only while their valid bit is being set
-  integer held;
-
-  always @(posedge clk) begin
-    if (!kill_ctx && !ev_commit) begin
-      for (held = 0; held < NSlot; held = held + 1) begin
-        if (wb_any && port_wb_we[held]) begin
-          hold_rd_reg[held]   <= port_wb_rd[held*RegW+:RegW];
-          hold_data_reg[held] <= port_wb_data[held*XLen+:XLen];
-        end
-      end
-      if (done_now && wait_we_reg) begin
-        hold_rd_reg[LsPort]   <= wait_rd_reg;
-        hold_data_reg[LsPort] <= ls_wb_rdata;
-      end
-      if (s2_hit && wb_acc_we) begin
-        hold_acc_reg <= wb_acc;
-        hold_acc_data_reg <= wb_acc_data;
-      end
-      if (s3_hit) begin
-        hold_csr_addr_reg  <= wb_csr_addr;
-        hold_csr_wdata_reg <= wb_csr_wdata;
-      end
-    end
-  end
 
   // divide destination, busy from issue until written
   wire div_cm = ev_commit && (cm_pkt_seq == div_seq_reg);
@@ -791,33 +659,23 @@ module dkd_trap_ctx #(
     for (bit_index = 0; bit_index < NReg; bit_index = bit_index + 1) begin
       busy_bits[bit_index] =
           (div_valid_reg && (div_rd_reg == bit_index[RegW-1:0]))
-          || (wait_reg && wait_we_reg && (wait_rd_reg == bit_index[RegW-1:0]));
+          || (load_wait && load_wait_we && (load_wait_rd == bit_index[RegW-1:0]));
     end
     busy_bits[0] = 1'b0;
   end
 
-  assign wb_busy   = busy_bits;
-  assign trap_busy = hold_pkt_reg || wait_reg || csr_pend;
+  assign wb_busy = busy_bits;
+  assign trap_busy = pkt_held || load_wait || csr_pend;
 
-  // hold outputs
-  for (slot = 0; slot < NSlot; slot = slot + 1) begin : g_hold
-    assign hold_valid[slot] = hold_we_reg[slot];
-    assign hold_rd[slot*RegW+:RegW] = hold_rd_reg[slot];
-    assign hold_data[slot*XLen+:XLen] = hold_data_reg[slot];
-  end
-  assign hold_seq = hold_seq_reg;
-  assign hold_acc_valid = hold_acc_we_reg;
-  assign hold_acc = hold_acc_reg;
-  assign hold_acc_data = hold_acc_data_reg;
 
   // lsu, scheduler and interrupt controller
-  assign ls_wb_go = wait_reg && !hold_req;
-  assign thr_req = thr_wait_reg && !hold_req && !wake_reg;
+  assign ls_wb_go = load_wait && !hold_req;
+  assign thr_req = thr_wait && !hold_req && !wake_reg;
   assign irq_ready = want_irq;
   assign cm_valid = ev_commit;
   assign cm_seq = cm_pkt_seq;
   assign irq_ack = ev_irq && !local_irq;
-  assign irq_hold = hold_req || stopped_reg || wait_reg || bp_hit || step_hold;
+  assign irq_hold = hold_req || stopped_reg || load_wait || bp_hit || step_hold;
   assign halt_done = ev_halt || ev_dhalt;
   assign wfi_sleep = ev_commit && eff_wfi;
   assign ctx_pc = ctx_pc_reg;

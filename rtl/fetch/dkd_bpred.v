@@ -1,7 +1,8 @@
 module dkd_bpred #(
     parameter integer PKT_AW = 28,
     parameter integer HIST_W = 10,
-    parameter integer BTB_IDX_W = 7
+    parameter integer BTB_IDX_W = 7,
+    parameter integer BTB_TAG_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -12,13 +13,14 @@ module dkd_bpred #(
     output wire              lk_hit,
     output wire [       1:0] lk_kind,
     output wire [PKT_AW-1:0] lk_target,
-    output wire              lk_taken,
+    output wire [       1:0] lk_counter,
 
     // resolved branch
     input wire              upd_valid,
     input wire [PKT_AW-1:0] upd_addr,
     input wire [HIST_W-1:0] upd_hist,
     input wire              upd_taken,
+    input wire [       1:0] upd_counter,
     input wire [PKT_AW-1:0] upd_target,
     input wire              upd_is_cond,
     input wire              upd_is_call,
@@ -27,7 +29,8 @@ module dkd_bpred #(
 
   localparam integer Counters = 1 << HIST_W;
   localparam integer BtbEntries = 1 << BTB_IDX_W;
-  localparam integer TagW = PKT_AW - BTB_IDX_W;
+  localparam integer TagW = BTB_TAG_W;
+  localparam integer TagLowW = BTB_TAG_W - 1;
 
   localparam [1:0] KindCond = 2'd0;
   localparam [1:0] KindJump = 2'd1;
@@ -40,20 +43,31 @@ module dkd_bpred #(
   reg [TagW+1:0] btb_tag_reg[0:BtbEntries-1];
   reg [PKT_AW-1:0] btb_target_reg[0:BtbEntries-1];
 
+  // A tag holds the top address bit, which tells the I-TCM from the cacheable region, and the
+  // address bits above the index up to the top of the I-TCM. Packets of the cacheable region
+  // whose addresses differ only above those bits share a tag, and a false hit is dropped in PB
+  // or corrected as a mispredict.
+  function automatic [TagW-1:0] tag_of;
+    input [PKT_AW-1:0] addr;
+    begin
+      tag_of = {addr[PKT_AW-1], addr[BTB_IDX_W+:TagLowW]};
+    end
+  endfunction
+
   // lookup
   wire [HIST_W-1:0] lk_index = lk_addr[HIST_W-1:0] ^ lk_hist;
   wire [BTB_IDX_W-1:0] lk_slot = lk_addr[BTB_IDX_W-1:0];
   wire [TagW+1:0] lk_entry = btb_tag_reg[lk_slot];
 
-  assign lk_hit = btb_valid_reg[lk_slot] & (lk_entry[TagW-1:0] == lk_addr[PKT_AW-1:BTB_IDX_W]);
+  assign lk_hit = btb_valid_reg[lk_slot] & (lk_entry[TagW-1:0] == tag_of(lk_addr));
   assign lk_kind = lk_entry[TagW+1:TagW];
   assign lk_target = btb_target_reg[lk_slot];
-  assign lk_taken = counter_reg[lk_index][1];
+  assign lk_counter = counter_reg[lk_index];
 
-  // update
+  // The update counts from the value read at the lookup, carried with the packet, instead of
+  // reading the table a second time. An update between the two is lost.
   wire [HIST_W-1:0] upd_index = upd_addr[HIST_W-1:0] ^ upd_hist;
   wire [BTB_IDX_W-1:0] upd_slot = upd_addr[BTB_IDX_W-1:0];
-  wire [1:0] upd_counter = counter_reg[upd_index];
   wire [1:0] upd_kind = upd_is_ret ? KindRet : upd_is_call ? KindCall : upd_is_cond ? KindCond : KindJump;
   wire counter_we = upd_valid & upd_is_cond;
   wire btb_we = upd_valid & upd_taken;
@@ -94,7 +108,7 @@ module dkd_bpred #(
 
   always @(posedge clk) begin
     if (btb_we) begin
-      btb_tag_reg[upd_slot] <= {upd_kind, upd_addr[PKT_AW-1:BTB_IDX_W]};
+      btb_tag_reg[upd_slot] <= {upd_kind, tag_of(upd_addr)};
       btb_target_reg[upd_slot] <= upd_target;
     end
   end

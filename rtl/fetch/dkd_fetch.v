@@ -11,7 +11,12 @@ module dkd_fetch (
     output wire [                      `DKD_NCTX-1:0] fe_head_pred_taken,
     output wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc,
     output wire [          `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info,
+    output wire [                      `DKD_NCTX-1:0] fe_head_bp,
     input  wire [                      `DKD_NCTX-1:0] mg_head_pop,
+
+    // breakpoints
+    input wire [       `DKD_DBG_NBP*28-1:0] bp_addr,
+    input wire [`DKD_DBG_NBP*`DKD_NCTX-1:0] bp_mask,
 
     // control
     input wire [   `DKD_NCTX-1:0] fe_redirect_valid,
@@ -33,10 +38,7 @@ module dkd_fetch (
     input wire                   bp_upd_is_ret,
     input wire                   bp_upd_is_cond,
     input wire                   bp_upd_mispredict,
-    // the top info bits are spare
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DKD_PRED_W-1:0] bp_upd_info,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // i-tcm dma port
     input  wire                    itcm_dma_req,
@@ -67,16 +69,19 @@ module dkd_fetch (
 );
 
   localparam integer C = `DKD_NCTX;
+  localparam integer NBp = `DKD_DBG_NBP;
   localparam integer S = `DKD_NSLOT;
   localparam integer U = `DKD_UOP_W;
   localparam integer PktAw = 28;
   localparam integer HistW = 10;
   localparam integer BtbIdxW = 7;
+  localparam integer BtbTagW = 1 + `DKD_ITCM_AW - 4 - BtbIdxW;
   localparam integer PtrW = 3;
   localparam integer BufDepth = 4;
   localparam integer CountW = 3;
   localparam integer InfoHistLsb = 1;
   localparam integer InfoPtrLsb = InfoHistLsb + HistW;
+  localparam integer InfoCounterLsb = InfoPtrLsb + PtrW;
 
   // buffer record: pc, uops, taken, predicted pc, info
   localparam integer RecUopLsb = 32;
@@ -84,6 +89,40 @@ module dkd_fetch (
   localparam integer RecPredLsb = RecTaken + 1;
   localparam integer RecInfoLsb = RecPredLsb + 32;
   localparam integer RecW = RecInfoLsb + `DKD_PRED_W;
+
+  `include "dkd_uop_carry.vh"
+
+  function automatic [S*U-1:0] carried_mask;
+    input integer unused_arg;
+    integer pos;
+    begin
+      for (pos = 0; pos < S; pos = pos + 1) begin
+        carried_mask[pos*U+:U] = uop_carried(pos);
+      end
+    end
+  endfunction
+
+  localparam [S*U-1:0] Carried = carried_mask(0);
+
+  function automatic integer carried_below;
+    input integer index;
+    integer lower;
+    begin
+      carried_below = 0;
+      for (lower = 0; lower < index; lower = lower + 1) begin
+        carried_below = carried_below + Carried[lower];
+      end
+    end
+  endfunction
+
+  // A buffer entry leaves out the zero low bits of both addresses and the uop fields that a
+  // position never uses.
+  localparam integer CarriedW = carried_below(S * U);
+  localparam integer BufUopLsb = PktAw;
+  localparam integer BufTaken = BufUopLsb + CarriedW;
+  localparam integer BufPredLsb = BufTaken + 1;
+  localparam integer BufInfoLsb = BufPredLsb + PktAw;
+  localparam integer BufW = BufInfoLsb + `DKD_PRED_W;
 
   localparam [31:0] ItcmBase = `DKD_ITCM_BASE;
   localparam [31-`DKD_ITCM_AW:0] ItcmTag = ItcmBase[31:`DKD_ITCM_AW];
@@ -126,7 +165,11 @@ module dkd_fetch (
   wire p_pb_busy;
   wire [`DKD_CTX_W-1:0] p_pb_ctx;
   wire p_pb_push;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the buffers drop the bits that are always zero
   wire [RecW-1:0] p_pb_record;
+  wire [RecW-1:0] s_pb_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire p_pb_fix;
   wire [31:0] p_pb_fix_pc;
   wire [HistW-1:0] p_pb_fix_hist;
@@ -142,7 +185,6 @@ module dkd_fetch (
   wire s_pb_busy;
   wire [`DKD_CTX_W-1:0] s_pb_ctx;
   wire s_pb_push;
-  wire [RecW-1:0] s_pb_record;
   wire s_pb_fix;
   wire [31:0] s_pb_fix_pc;
   wire [HistW-1:0] s_pb_fix_hist;
@@ -171,6 +213,7 @@ module dkd_fetch (
   wire [HistW-1:0] upd_hist = bp_upd_info[InfoHistLsb+:HistW];
   wire [PtrW-1:0] upd_ptr = bp_upd_info[InfoPtrLsb+:PtrW];
   wire upd_half = bp_upd_info[0];
+  wire [1:0] upd_counter = bp_upd_info[InfoCounterLsb+:2];
   wire [HistW-1:0] repair_hist = bp_upd_is_cond ? {upd_hist[HistW-2:0], bp_upd_taken} : upd_hist;
   wire [PktAw-1:0] upd_addr = bp_upd_pc[31:4];
   wire [PktAw-1:0] upd_link = upd_addr + 1'b1;
@@ -442,6 +485,7 @@ module dkd_fetch (
       .PKT_AW   (PktAw),
       .HIST_W   (HistW),
       .BTB_IDX_W(BtbIdxW),
+      .BTB_TAG_W(BtbTagW),
       .PTR_W    (PtrW),
       .REC_W    (RecW)
   ) u_port_p (
@@ -470,6 +514,7 @@ module dkd_fetch (
       .upd_addr        (upd_addr),
       .upd_hist        (upd_hist),
       .upd_taken       (bp_upd_taken),
+      .upd_counter     (upd_counter),
       .upd_target      (bp_upd_target[31:4]),
       .upd_is_cond     (bp_upd_is_cond),
       .upd_is_call     (bp_upd_is_call),
@@ -492,6 +537,7 @@ module dkd_fetch (
       .PKT_AW   (PktAw),
       .HIST_W   (HistW),
       .BTB_IDX_W(BtbIdxW),
+      .BTB_TAG_W(BtbTagW),
       .PTR_W    (PtrW),
       .REC_W    (RecW)
   ) u_port_s (
@@ -520,6 +566,7 @@ module dkd_fetch (
       .upd_addr        (upd_addr),
       .upd_hist        (upd_hist),
       .upd_taken       (bp_upd_taken),
+      .upd_counter     (upd_counter),
       .upd_target      (bp_upd_target[31:4]),
       .upd_is_cond     (bp_upd_is_cond),
       .upd_is_call     (bp_upd_is_call),
@@ -537,34 +584,92 @@ module dkd_fetch (
       .pb_fix_ptr      (s_pb_fix_ptr)
   );
 
+  // buffer entries
+  wire [BufW-1:0] p_pb_entry;
+  wire [BufW-1:0] s_pb_entry;
+
+  assign p_pb_entry[PktAw-1:0] = p_pb_record[31:4];
+  assign p_pb_entry[BufTaken] = p_pb_record[RecTaken];
+  assign p_pb_entry[BufPredLsb+:PktAw] = p_pb_record[RecPredLsb+4+:PktAw];
+  assign p_pb_entry[BufInfoLsb+:`DKD_PRED_W] = p_pb_record[RecInfoLsb+:`DKD_PRED_W];
+  assign s_pb_entry[PktAw-1:0] = s_pb_record[31:4];
+  assign s_pb_entry[BufTaken] = s_pb_record[RecTaken];
+  assign s_pb_entry[BufPredLsb+:PktAw] = s_pb_record[RecPredLsb+4+:PktAw];
+  assign s_pb_entry[BufInfoLsb+:`DKD_PRED_W] = s_pb_record[RecInfoLsb+:`DKD_PRED_W];
+
+  genvar uop_bit;
+  generate
+    for (uop_bit = 0; uop_bit < S * U; uop_bit = uop_bit + 1) begin : g_entry
+      if (Carried[uop_bit]) begin : g_carried
+        assign p_pb_entry[BufUopLsb+carried_below(uop_bit)] = p_pb_record[RecUopLsb+uop_bit];
+        assign s_pb_entry[BufUopLsb+carried_below(uop_bit)] = s_pb_record[RecUopLsb+uop_bit];
+      end
+    end
+  endgenerate
+
   // packet buffers
   generate
     for (ctx = 0; ctx < C; ctx = ctx + 1) begin : g_buf
-      wire            push_p = p_pb_push & (p_pb_ctx == ctx);
-      wire            push_s = s_pb_push & (s_pb_ctx == ctx);
-      wire [RecW-1:0] head;
+      wire                push_p = p_pb_push & (p_pb_ctx == ctx);
+      wire                push_s = s_pb_push & (s_pb_ctx == ctx);
+      wire    [ BufW-1:0] head;
+      wire    [PktAw-1:0] head_next;
+      reg                 head_bp_reg;
+      reg                 bp_match;
+      integer             point;
 
       dkd_pktbuf #(
-          .WIDTH  (RecW),
+          .WIDTH  (BufW),
           .DEPTH  (BufDepth),
-          .COUNT_W(CountW)
+          .COUNT_W(CountW),
+          .NEXT_W (PktAw)
       ) u_pktbuf (
           .clk       (clk),
           .rst_n     (rst_n),
           .flush     (fe_redirect_valid[ctx]),
           .push      (push_p | push_s),
-          .push_data (push_p ? p_pb_record : s_pb_record),
+          .push_data (push_p ? p_pb_entry : s_pb_entry),
           .pop       (mg_head_pop[ctx]),
           .head_valid(fe_head_valid[ctx]),
           .head_data (head),
+          .head_next (head_next),
           .count     (buf_count[ctx*CountW+:CountW])
       );
 
-      assign fe_head_pc[ctx*32+:32] = head[31:0];
-      assign fe_head_uop[ctx*S*U+:S*U] = head[RecUopLsb+:S*U];
-      assign fe_head_pred_taken[ctx] = head[RecTaken];
-      assign fe_head_pred_pc[ctx*32+:32] = head[RecPredLsb+:32];
-      assign fe_head_pred_info[ctx*`DKD_PRED_W+:`DKD_PRED_W] = head[RecInfoLsb+:`DKD_PRED_W];
+      // The breakpoints are compared with the packet that will be the head in the next cycle,
+      // which keeps the compare out of MG. A buffered packet is compared again every cycle, so a
+      // breakpoint write reaches it as well.
+      always @(*) begin
+        bp_match = 1'b0;
+        for (point = 0; point < NBp; point = point + 1) begin
+          if (bp_mask[point*C+ctx] && (bp_addr[point*PktAw+:PktAw] == head_next)) begin
+            bp_match = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_bp_reg <= 1'b0;
+        end else begin
+          head_bp_reg <= bp_match;
+        end
+      end
+
+      assign fe_head_bp[ctx] = head_bp_reg;
+
+      assign fe_head_pc[ctx*32+:32] = {head[PktAw-1:0], 4'd0};
+      assign fe_head_pred_taken[ctx] = head[BufTaken];
+      assign fe_head_pred_pc[ctx*32+:32] = {head[BufPredLsb+:PktAw], 4'd0};
+      assign fe_head_pred_info[ctx*`DKD_PRED_W+:`DKD_PRED_W] = head[BufInfoLsb+:`DKD_PRED_W];
+
+      for (uop_bit = 0; uop_bit < S * U; uop_bit = uop_bit + 1) begin : g_uop
+        if (Carried[uop_bit]) begin : g_carried
+          assign fe_head_uop[ctx*S*U+uop_bit] = head[BufUopLsb+carried_below(uop_bit)];
+        end else begin : g_zero
+          assign fe_head_uop[ctx*S*U+uop_bit] = 1'b0;
+        end
+      end
     end
   endgenerate
 

@@ -5,6 +5,7 @@ module dkd_fetch_port #(
     parameter integer PKT_AW    = 28,
     parameter integer HIST_W    = 10,
     parameter integer BTB_IDX_W = 7,
+    parameter integer BTB_TAG_W = 6,
     parameter integer PTR_W     = 3,
     parameter integer REC_W     = 353
 ) (
@@ -44,6 +45,7 @@ module dkd_fetch_port #(
     input wire [PKT_AW-1:0] upd_addr,
     input wire [HIST_W-1:0] upd_hist,
     input wire              upd_taken,
+    input wire [       1:0] upd_counter,
     input wire [PKT_AW-1:0] upd_target,
     input wire              upd_is_cond,
     input wire              upd_is_call,
@@ -70,8 +72,8 @@ module dkd_fetch_port #(
   localparam integer OpW = 33;
   localparam integer InfoHistLsb = 1;
   localparam integer InfoPtrLsb = InfoHistLsb + HIST_W;
-  localparam integer InfoHit = InfoPtrLsb + PTR_W;
-  localparam integer InfoUsed = InfoHit + 1;
+  localparam integer InfoCounterLsb = InfoPtrLsb + PTR_W;
+  localparam integer InfoUsed = InfoCounterLsb + 2;
   localparam [31:0] HalfWord = HALF;
   localparam [0:0] HalfBit = HalfWord[0:0];
 
@@ -84,12 +86,14 @@ module dkd_fetch_port #(
   wire              btb_hit;
   wire [       1:0] btb_kind;
   wire [PKT_AW-1:0] btb_target;
-  wire              counter_taken;
+  wire [       1:0] counter;
+  wire              counter_taken = counter[1];
 
   dkd_bpred #(
       .PKT_AW   (PKT_AW),
       .HIST_W   (HIST_W),
-      .BTB_IDX_W(BTB_IDX_W)
+      .BTB_IDX_W(BTB_IDX_W),
+      .BTB_TAG_W(BTB_TAG_W)
   ) u_bpred (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -98,11 +102,12 @@ module dkd_fetch_port #(
       .lk_hit     (btb_hit),
       .lk_kind    (btb_kind),
       .lk_target  (btb_target),
-      .lk_taken   (counter_taken),
+      .lk_counter (counter),
       .upd_valid  (upd_valid),
       .upd_addr   (upd_addr),
       .upd_hist   (upd_hist),
       .upd_taken  (upd_taken),
+      .upd_counter(upd_counter),
       .upd_target (upd_target),
       .upd_is_cond(upd_is_cond),
       .upd_is_call(upd_is_call),
@@ -112,14 +117,14 @@ module dkd_fetch_port #(
   wire is_cond = btb_hit & (btb_kind == KindCond);
   wire f1_taken = btb_hit & ((btb_kind != KindCond) | counter_taken);
   wire [PKT_AW-1:0] f1_pred_addr = ~f1_taken ? f1_seq_addr : (btb_kind == KindRet) ? f1_ras_addr : btb_target;
-  // info holds the half, the history and return stack pointer before this packet, and the btb hit
+  // info holds the half, the history and return stack pointer before this packet, and the counter
   wire [`DKD_PRED_W-1:0] f1_info;
 
   generate
     if (InfoUsed < `DKD_PRED_W) begin : g_info_pad
-      assign f1_info = {{(`DKD_PRED_W - InfoUsed) {1'b0}}, btb_hit, f1_ras_ptr, f1_hist, HalfBit};
+      assign f1_info = {{(`DKD_PRED_W - InfoUsed) {1'b0}}, counter, f1_ras_ptr, f1_hist, HalfBit};
     end else begin : g_info
-      assign f1_info = {btb_hit, f1_ras_ptr, f1_hist, HalfBit};
+      assign f1_info = {counter, f1_ras_ptr, f1_hist, HalfBit};
     end
   endgenerate
 

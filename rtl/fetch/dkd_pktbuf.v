@@ -1,7 +1,8 @@
 module dkd_pktbuf #(
     parameter integer WIDTH   = 353,
     parameter integer DEPTH   = 4,
-    parameter integer COUNT_W = 3
+    parameter integer COUNT_W = 3,
+    parameter integer NEXT_W  = 28
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -11,6 +12,7 @@ module dkd_pktbuf #(
     input  wire               pop,
     output wire               head_valid,
     output wire [  WIDTH-1:0] head_data,
+    output wire [ NEXT_W-1:0] head_next,
     output wire [COUNT_W-1:0] count
 );
 
@@ -79,6 +81,13 @@ module dkd_pktbuf #(
 
   assign head_valid = head_valid_reg;
   assign head_data  = head_data_reg;
-  assign count      = body_count_reg + {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
+
+  // low bits of the entry that will be the head in the next cycle
+  wire [NEXT_W-1:0] body_next = body_reg[body_rd_reg][NEXT_W-1:0];
+
+  wire [NEXT_W-1:0] new_next = push_to_head ? push_data[NEXT_W-1:0] : head_data_reg[NEXT_W-1:0];
+
+  assign head_next = from_body ? body_next : new_next;
+  assign count     = body_count_reg + {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
 
 endmodule

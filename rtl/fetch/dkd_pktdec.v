@@ -13,6 +13,8 @@ module dkd_pktdec (
   localparam integer U = `DKD_UOP_W;
   localparam integer TrapPos = S - 1;
 
+  `include "dkd_uop_carry.vh"
+
   wire [          S*U-1:0] dec_uop;
   wire [S*`DKD_KIND_W-1:0] dec_kind;
   wire [            S-1:0] dec_illegal;
@@ -80,6 +82,14 @@ module dkd_pktdec (
   end
 
   assign pkt_trap = pkt_fault | illegal;
-  assign pkt_uop  = pkt_trap ? {trap_uop, {TrapPos * U{1'b0}}} : dec_uop;
+
+  // fields outside a position's own kind are zero, and the packet buffers leave them out
+  wire [S*U-1:0] pkt_uop_any = pkt_trap ? {trap_uop, {TrapPos * U{1'b0}}} : dec_uop;
+
+  generate
+    for (pos = 0; pos < S; pos = pos + 1) begin : g_carry
+      assign pkt_uop[pos*U+:U] = pkt_uop_any[pos*U+:U] & uop_carried(pos);
+    end
+  endgenerate
 
 endmodule

@@ -37,8 +37,9 @@ module dkd_dcache (
 
     output wire [`DKD_NCTX-1:0] wb_busy,
 
-    // write-back errors and dropped drains
+    // write-back errors and dropped drains, one report at a time
     output wire                  err_valid,
+    input  wire                  err_ready,
     output wire [`DKD_CTX_W-1:0] err_ctx,
     output wire [          31:0] err_addr,
 
@@ -75,9 +76,6 @@ module dkd_dcache (
   localparam integer MshrW = `DKD_DC_MSHR_W;
   localparam integer EbW = `DKD_DC_EB_W;
   localparam integer RqW = `DKD_DC_RQ_W;
-  localparam integer DataAw = SetW + 4;
-  localparam integer Req = 2 * Ctx;
-  localparam integer ReqW = CtxW + 1;
 
   // waiting operation states
   localparam [2:0] OpIdle = 3'd0;
@@ -94,6 +92,7 @@ module dkd_dcache (
   localparam [2:0] DrMshr = 3'd2;
   localparam [2:0] DrAny = 3'd3;
   localparam [2:0] DrWrite = 3'd4;
+  localparam [2:0] DrDrop = 3'd5;
 
   // c2 sources
   localparam [2:0] SrcNone = 3'd0;
@@ -103,35 +102,6 @@ module dkd_dcache (
   localparam [2:0] SrcJob = 3'd4;
 
   localparam [SetW-1:0] LastSet = {SetW{1'b1}};
-
-  function automatic [1:0] lane;
-    input [1:0] a;
-    input [1:0] b;
-    begin
-      lane = a + b;
-    end
-  endfunction
-
-  function automatic [1:0] lane_back;
-    input [1:0] a;
-    input [1:0] b;
-    begin
-      lane_back = a - b;
-    end
-  endfunction
-
-  function automatic [WayW-1:0] lowest;
-    input [Ways-1:0] bits;
-    integer k;
-    begin
-      lowest = {WayW{1'b0}};
-      for (k = Ways - 1; k >= 0; k = k - 1) begin
-        if (bits[k]) begin
-          lowest = k[WayW-1:0];
-        end
-      end
-    end
-  endfunction
 
   // valid and dirty bits, replacement counter
   reg [Sets*Ways-1:0] valid_reg;
@@ -177,13 +147,12 @@ module dkd_dcache (
   reg c2_victim_reg;
   reg [MshrW-1:0] c2_mshr_reg;
 
-  reg [ReqW-1:0] rr_reg;
-
   // mshr and eviction buffer
   wire [Mshrs-1:0] mshr_busy;
   wire [Mshrs*LineW-1:0] mshr_line;
   wire [Mshrs*WayW-1:0] mshr_way;
   wire [Mshrs*64-1:0] mshr_row;
+  wire [Mshrs*CtxW-1:0] mshr_ctx;
   wire [Mshrs-1:0] victim_req;
   reg [Mshrs-1:0] victim_done;
   reg [Mshrs-1:0] victim_start;
@@ -199,7 +168,7 @@ module dkd_dcache (
   reg [CtxW-1:0] eb_alloc_ctx;
   reg eb_alloc_cmo;
   reg eb_fill;
-  reg [127:0] eb_fill_data;
+  wire [127:0] eb_fill_data;
   reg [SetW-1:0] clash_set;
   reg [WayW-1:0] clash_way;
   wire clash;
@@ -208,235 +177,175 @@ module dkd_dcache (
   reg [MshrW-1:0] alloc_id;
   reg [WayW-1:0] alloc_way;
   reg alloc_victim;
-  reg [63:0] alloc_row;
+  wire [63:0] alloc_row;
   wire wb_err_valid;
+  wire wb_err_taken;
   wire [CtxW-1:0] wb_err_ctx;
   wire [31:0] wb_err_addr;
 
-  // rams
-  reg [Ways-1:0] data_en;
-  reg [Ways-1:0] data_we;
-  reg [Ways*DataAw-1:0] data_addr;
-  reg [Ways*32-1:0] data_wdata;
+  // c1 port stage
+  wire c1_beat;
+  wire c1_write;
+  wire c1_load;
+  wire c1_job;
+  wire c1_victim;
+  wire c1_pick;
+  wire pick_drain;
+  wire [CtxW-1:0] pick_ctx;
+  wire [RqW-1:0] pick_kind;
+  wire [31:2] look_addr;
+  wire [SetW-1:0] beat_set;
+  wire [WayW-1:0] beat_way;
+  wire [MshrW-1:0] victim_id;
+  wire [SetW-1:0] victim_set;
+  wire [WayW-1:0] victim_slot;
+  wire [TagW-1:0] victim_tag;
+  wire victim_dirty;
   wire [Ways*39-1:0] data_rdata;
-  reg [1:0] tag_en;
-  reg [1:0] tag_we;
-  reg [SetW-1:0] tag_addr;
-  reg [63:0] tag_wdata;
   wire [127:0] tag_rdata;
+  reg [Ctx-1:0] op_ask;
+  reg [Ctx-1:0] drain_idle;
+  integer c;
 
-  genvar g;
-  generate
-    for (g = 0; g < Ways; g = g + 1) begin : g_data
-      dkd_ram_sp #(
-          .DEPTH (Sets * 16),
-          .WIDTH (39),
-          .ADDR_W(DataAw)
-      ) u_data (
-          .clk  (clk),
-          .en   (data_en[g]),
-          .we   (data_we[g]),
-          .addr (data_addr[g*DataAw+:DataAw]),
-          .wdata({7'd0, data_wdata[g*32+:32]}),
-          .rdata(data_rdata[g*39+:39])
-      );
+  always @* begin
+    for (c = 0; c < Ctx; c = c + 1) begin
+      op_ask[c] = (op_state_reg[c*3+:3] == OpAsk);
+      drain_idle[c] = (dr_state_reg[c*3+:3] == DrIdle);
     end
-    for (g = 0; g < 2; g = g + 1) begin : g_tag
-      dkd_ram_sp #(
-          .DEPTH (Sets),
-          .WIDTH (64),
-          .ADDR_W(SetW)
-      ) u_tag (
-          .clk  (clk),
-          .en   (tag_en[g]),
-          .we   (tag_we[g]),
-          .addr (tag_addr),
-          .wdata(tag_wdata),
-          .rdata(tag_rdata[g*64+:64])
-      );
-    end
-  endgenerate
+  end
 
-  // c2 compare, with the valid and dirty bits of this cycle
+  // c2 compare stage
   wire [SetW-1:0] c2_set = c2_addr_reg[12:6];
   wire [TagW-1:0] c2_tag = c2_addr_reg[30:13];
-  wire [1:0] c2_word = c2_addr_reg[3:2];
   wire [LineW-1:0] c2_line = c2_addr_reg[31:6];
   wire [Ways-1:0] c2_valid = valid_reg[c2_set*Ways+:Ways];
   wire [Ways-1:0] c2_dirty = dirty_reg[c2_set*Ways+:Ways];
-  reg [Ways*TagW-1:0] c2_tags;
-  reg [Ways-1:0] c2_match;
-  integer w;
+  wire c2_hit;
+  wire [WayW-1:0] c2_hit_way;
+  wire [31:0] c2_hit_word;
+  wire c2_hit_dirty;
+  wire [31:0] merged;
+  wire line_busy;
+  wire [MshrW-1:0] line_mshr;
+  wire line_finishing;
+  wire miss_join;
+  wire miss_alloc;
+  wire miss_retry;
+  wire [MshrW-1:0] miss_mshr;
+  wire [WayW-1:0] victim_way;
+  wire victim_valid;
+  wire walk_none;
+  wire [TagW-1:0] walk_tag;
+  wire c2_all;
+  wire [WayW-1:0] cmo_way;
+  wire cmo_dirty;
+  wire cmo_flush;
 
-  always @* begin
-    for (w = 0; w < Ways; w = w + 1) begin
-      c2_tags[w*TagW+:TagW] = tag_rdata[(w/2)*64+(w%2)*32+:TagW];
-      c2_match[w] = c2_valid[w] && (c2_tags[w*TagW+:TagW] == c2_tag);
-    end
-  end
-
-  wire c2_hit = |c2_match;
-  wire [WayW-1:0] c2_hit_way = lowest(c2_match);
-  wire [1:0] c2_hit_lane = lane(c2_hit_way, c2_word);
-  wire [31:0] c2_hit_word = data_rdata[c2_hit_lane*39+:32];
-  wire c2_hit_dirty = c2_dirty[c2_hit_way];
-
-  // mshr match of the line in c2
-  reg [Mshrs-1:0] line_match;
-  reg [Mshrs-1:0] set_match;
-  integer m;
-
-  always @* begin
-    for (m = 0; m < Mshrs; m = m + 1) begin
-      line_match[m] = mshr_busy[m] && (mshr_line[m*LineW+:LineW] == c2_line);
-      set_match[m]  = mshr_busy[m] && (mshr_line[m*LineW+:SetW] == c2_set);
-    end
-  end
-
-  wire line_busy = |line_match;
-  wire [MshrW-1:0] line_mshr = lowest(line_match);
-  wire line_finishing = fill_valid && (fill_id == line_mshr);
-  wire [MshrW-1:0] free_mshr = lowest(~mshr_busy);
-  wire mshr_full = &mshr_busy;
-
-  // victim: the lowest invalid way, else the counter
-  wire [WayW-1:0] victim_way = (&c2_valid) ? repl_reg : lowest(~c2_valid);
-  wire victim_valid = c2_valid[victim_way];
+  dkd_dcache_c2 u_c2 (
+      .c2_line       (c2_line),
+      .c2_word       (c2_addr_reg[3:2]),
+      .c2_ctx        (c2_ctx_reg),
+      .c2_kind       (c2_kind_reg),
+      .c2_way        (c2_way_reg),
+      .c2_valid      (c2_valid),
+      .c2_dirty      (c2_dirty),
+      .tag_rdata     (tag_rdata),
+      .data_rdata    (data_rdata),
+      .repl          (repl_reg),
+      .sd_data       (sd_data),
+      .sd_strb       (sd_strb),
+      .mshr_busy     (mshr_busy),
+      .mshr_line     (mshr_line),
+      .fill_valid    (fill_valid),
+      .fill_id       (fill_id),
+      .hit           (c2_hit),
+      .hit_way       (c2_hit_way),
+      .hit_word      (c2_hit_word),
+      .hit_dirty     (c2_hit_dirty),
+      .merged        (merged),
+      .line_busy     (line_busy),
+      .line_mshr     (line_mshr),
+      .line_finishing(line_finishing),
+      .miss_join     (miss_join),
+      .miss_alloc    (miss_alloc),
+      .miss_retry    (miss_retry),
+      .miss_mshr     (miss_mshr),
+      .victim_way    (victim_way),
+      .victim_valid  (victim_valid),
+      .victim_row    (alloc_row),
+      .walk_none     (walk_none),
+      .walk_tag      (walk_tag),
+      .cmo_all       (c2_all),
+      .cmo_way       (cmo_way),
+      .cmo_dirty     (cmo_dirty),
+      .cmo_flush     (cmo_flush),
+      .group_data    (eb_fill_data)
+  );
 
   // store in flight from its c2 to its write
   wire c2_store = (c2_src_reg == SrcDrain) || ((c2_src_reg == SrcOp) && (c2_kind_reg == `DKD_DC_RQ_SC));
   wire store_in_flight = pw_valid_reg | c2_store;
   wire c2_cmo = (c2_src_reg == SrcOp) && (c2_kind_reg != `DKD_DC_RQ_LOAD) && (c2_kind_reg != `DKD_DC_RQ_SC);
 
-  // c1 arbitration
-  wire beat_mine = line_beat_valid & ~line_beat_id[2];
-  wire [MshrW-1:0] beat_mshr = line_beat_id[MshrW-1:0];
-  wire [SetW-1:0] beat_set = mshr_line[beat_mshr*LineW+:SetW];
-  wire [WayW-1:0] beat_way = mshr_way[beat_mshr*WayW+:WayW];
-  wire [63:0] beat_row = mshr_row[beat_mshr*64+:64];
-  wire [TagW-1:0] beat_tag = mshr_line[beat_mshr*LineW+SetW+:TagW];
+  dkd_dcache_c1 u_c1 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lk_valid       (lk_valid),
+      .lk_addr        (lk_addr),
+      .op_ask         (op_ask),
+      .rq_valid       (rq_valid),
+      .rq_kind        (rq_kind),
+      .rq_addr        (rq_addr),
+      .op_set         (op_set_reg),
+      .drain_idle     (drain_idle),
+      .sd_valid       (sd_valid),
+      .sd_addr        (sd_addr),
+      .line_beat_valid(line_beat_valid),
+      .line_beat_id   (line_beat_id),
+      .line_beat_index(line_beat_index),
+      .line_beat_data (line_beat_data),
+      .line_beat_last (line_beat_last),
+      .fill_err       (fill_err),
+      .mshr_line      (mshr_line),
+      .mshr_way       (mshr_way),
+      .mshr_row       (mshr_row),
+      .victim_req     (victim_req),
+      .valid          (valid_reg),
+      .dirty          (dirty_reg),
+      .pw_valid       (pw_valid_reg),
+      .pw_addr        (pw_addr_reg[12:2]),
+      .pw_way         (pw_way_reg),
+      .pw_data        (pw_data_reg),
+      .job_valid      (job_valid_reg),
+      .job_set        (job_set_reg),
+      .job_way        (job_way_reg),
+      .job_group      (job_group_reg),
+      .store_in_flight(store_in_flight),
+      .c2_cmo         (c2_cmo),
+      .eb_free_any    (eb_free_any),
+      .clash          (clash),
+      .c1_beat        (c1_beat),
+      .c1_write       (c1_write),
+      .c1_load        (c1_load),
+      .c1_job         (c1_job),
+      .c1_victim      (c1_victim),
+      .c1_pick        (c1_pick),
+      .pick_drain     (pick_drain),
+      .pick_ctx       (pick_ctx),
+      .pick_kind      (pick_kind),
+      .look_addr      (look_addr),
+      .beat_set       (beat_set),
+      .beat_way       (beat_way),
+      .victim_id      (victim_id),
+      .victim_set     (victim_set),
+      .victim_slot    (victim_slot),
+      .victim_tag     (victim_tag),
+      .victim_dirty   (victim_dirty),
+      .data_rdata     (data_rdata),
+      .tag_rdata      (tag_rdata)
+  );
 
-  // the ex1 load yields c1 to the queue after it has kept it from a waiting
-  // request for seven cycles in a row, so that misses and drains progress
-  reg [2:0] starve_reg;
-  reg victim_any;
-  reg pick_any;
-  wire queue_waiting = job_valid_reg | victim_any | pick_any;
-  wire load_yields = (starve_reg == 3'd7);
-
-  wire c1_beat = beat_mine;
-  wire c1_write = ~c1_beat & pw_valid_reg;
-  wire c1_load = ~c1_beat & ~pw_valid_reg & lk_valid & ~load_yields;
-  wire c1_queue = ~c1_beat & ~pw_valid_reg & (~lk_valid | load_yields);
-
-  wire c1_job = c1_queue & job_valid_reg;
-
-  // victim start, never beside a cmo step in c2
-  reg [MshrW-1:0] victim_id;
-  always @* begin
-    victim_id  = {MshrW{1'b0}};
-    victim_any = 1'b0;
-    for (m = Mshrs - 1; m >= 0; m = m - 1) begin
-      if (victim_req[m]) begin
-        victim_id  = m[MshrW-1:0];
-        victim_any = 1'b1;
-      end
-    end
-  end
-
-  wire [SetW-1:0] victim_set = mshr_line[victim_id*LineW+:SetW];
-  wire [WayW-1:0] victim_slot = mshr_way[victim_id*WayW+:WayW];
-  wire [63:0] victim_row = mshr_row[victim_id*64+:64];
-  wire [TagW-1:0] victim_tag = victim_row[victim_slot[0]*32+:TagW];
-  wire victim_dirty = valid_reg[{victim_set, victim_slot}] & dirty_reg[{victim_set, victim_slot}];
-  wire c1_victim = c1_queue & ~job_valid_reg & victim_any & ~store_in_flight & ~c2_cmo &
-                   (~victim_dirty | (eb_free_any & ~clash));
-
-  // operations and drains, round robin. a store is not granted beside a cmo
-  // in c2, because the cmo may start a write-back of the line it would hit
-  reg [Req-1:0] req;
-  integer c;
-  always @* begin
-    for (c = 0; c < Ctx; c = c + 1) begin
-      req[c] = (op_state_reg[c*3+:3] == OpAsk) && rq_valid[c] &&
-          ((rq_kind[c*RqW+:RqW] == `DKD_DC_RQ_LOAD) || (!store_in_flight && !job_valid_reg && !c2_cmo));
-      req[Ctx+c] = (dr_state_reg[c*3+:3] == DrIdle) && sd_valid[c] && !store_in_flight &&
-          !job_valid_reg && !c2_cmo;
-    end
-  end
-
-  reg [ReqW-1:0] pick;
-  integer r;
-  reg [ReqW-1:0] idx;
-  always @* begin
-    pick = {ReqW{1'b0}};
-    pick_any = 1'b0;
-    for (r = 0; r < Req; r = r + 1) begin
-      idx = rr_reg + r[ReqW-1:0];
-      if (!pick_any && req[idx]) begin
-        pick = idx;
-        pick_any = 1'b1;
-      end
-    end
-  end
-
-  wire c1_pick = c1_queue & ~job_valid_reg & ~c1_victim & pick_any;
-  wire pick_drain = pick[CtxW];
-  wire [CtxW-1:0] pick_ctx = pick[CtxW-1:0];
-  wire [RqW-1:0] pick_kind = rq_kind[pick_ctx*RqW+:RqW];
-  wire pick_all = (pick_kind == `DKD_DC_RQ_CLEANALL) || (pick_kind == `DKD_DC_RQ_FLUSHALL);
-  wire [31:2] pick_addr = pick_drain ? sd_addr[pick_ctx*32+2+:30] :
-      pick_all ? {1'b1, 18'd0, op_set_reg[pick_ctx*SetW+:SetW], 4'd0} : rq_addr[pick_ctx*32+2+:30];
-
-  // ram addresses
-  wire [31:2] look_addr = c1_load ? lk_addr : pick_addr;
-  wire [1:0] pw_lane = lane(pw_way_reg, pw_addr_reg[3:2]);
-  reg [1:0] slot_word;
-
-  always @* begin
-    data_en = {Ways{1'b0}};
-    data_we = {Ways{1'b0}};
-    data_addr = {Ways * DataAw{1'b0}};
-    data_wdata = {Ways * 32{1'b0}};
-    tag_en = 2'b00;
-    tag_we = 2'b00;
-    tag_addr = look_addr[12:6];
-    tag_wdata = 64'd0;
-    slot_word = 2'd0;
-    for (w = 0; w < Ways; w = w + 1) begin
-      if (c1_beat) begin
-        slot_word = lane_back(w[1:0], beat_way);
-        data_en[w] = 1'b1;
-        data_we[w] = 1'b1;
-        data_addr[w*DataAw+:DataAw] = {beat_set, line_beat_index, slot_word};
-        data_wdata[w*32+:32] = line_beat_data[slot_word*32+:32];
-      end else if (c1_write) begin
-        data_en[w] = (pw_lane == w[1:0]);
-        data_we[w] = 1'b1;
-        data_addr[w*DataAw+:DataAw] = {pw_addr_reg[12:2]};
-        data_wdata[w*32+:32] = pw_data_reg;
-      end else if (c1_job || c1_victim) begin
-        slot_word = lane_back(w[1:0], c1_job ? job_way_reg : victim_slot);
-        data_en[w] = 1'b1;
-        data_addr[w*DataAw+:DataAw] = c1_job ? {job_set_reg, job_group_reg, slot_word} :
-                                               {victim_set, 2'd0, slot_word};
-      end else if (c1_load || c1_pick) begin
-        data_en[w] = 1'b1;
-        data_addr[w*DataAw+:DataAw] = look_addr[12:2];
-      end
-    end
-    if (c1_beat) begin
-      tag_addr = beat_set;
-      if (line_beat_last && !(fill_err)) begin
-        tag_en[beat_way[1]] = 1'b1;
-        tag_we[beat_way[1]] = 1'b1;
-        tag_wdata = beat_row;
-        tag_wdata[beat_way[0]*32+:32] = {{(32 - TagW) {1'b0}}, beat_tag};
-      end
-    end else if (c1_load || c1_pick) begin
-      tag_en = 2'b11;
-    end
-  end
+  wire [CtxW-1:0] victim_ctx = mshr_ctx[victim_id*CtxW+:CtxW];
 
   assign lk_gnt = c1_load;
 
@@ -445,23 +354,6 @@ module dkd_dcache (
   wire c2_op = (c2_src_reg == SrcOp) && (op_state_reg[c2_ctx_reg*3+:3] == OpC2);
   wire c2_drain = (c2_src_reg == SrcDrain);
 
-  // what a miss does: 0 retry now, 1 wait for its mshr, 2 wait for any fill
-  wire miss_join = line_busy && !line_finishing;
-  wire miss_alloc = !line_busy && !(|set_match) && !mshr_full;
-  wire miss_retry = (line_busy && line_finishing) || (!line_busy && !miss_alloc && fill_valid);
-  wire [MshrW-1:0] miss_mshr = miss_join ? line_mshr : free_mshr;
-
-  // walk of the whole-cache operations
-  wire walk_flush = (op_kind == `DKD_DC_RQ_FLUSHALL);
-  wire [Ways-1:0] walk_want = walk_flush ? c2_valid : (c2_valid & c2_dirty);
-  wire [WayW-1:0] walk_way = lowest(walk_want);
-  wire [TagW-1:0] walk_tag = c2_tags[walk_way*TagW+:TagW];
-
-  // cmo target in c2
-  wire c2_all = (op_kind == `DKD_DC_RQ_CLEANALL) || (op_kind == `DKD_DC_RQ_FLUSHALL);
-  wire [WayW-1:0] cmo_way = c2_all ? walk_way : c2_hit_way;
-  wire cmo_dirty = c2_dirty[cmo_way] & c2_valid[cmo_way];
-  wire cmo_flush = (op_kind == `DKD_DC_RQ_FLUSH) || (op_kind == `DKD_DC_RQ_FLUSHALL);
   wire cmo_can_start = !job_valid_reg && eb_free_any && !clash && !pw_valid_reg;
 
   always @* begin
@@ -469,27 +361,31 @@ module dkd_dcache (
     clash_way = c2_cmo ? cmo_way : victim_slot;
   end
 
-  // merged drain word
-  wire [31:0] drain_data = sd_data[c2_ctx_reg*32+:32];
-  wire [3:0] drain_strb = sd_strb[c2_ctx_reg*4+:4];
-  reg [31:0] merged;
-  integer b;
+  // error reports
+  wire [Ctx-1:0] drain_dropped;
+  reg  [Ctx-1:0] drop_valid;
+
   always @* begin
-    for (b = 0; b < 4; b = b + 1) begin
-      merged[b*8+:8] = drain_strb[b] ? drain_data[b*8+:8] : c2_hit_word[b*8+:8];
+    for (c = 0; c < Ctx; c = c + 1) begin
+      drop_valid[c] = (dr_state_reg[c*3+:3] == DrDrop);
     end
   end
 
-  // group of a write-back read, word j of the group from ram (way + j) mod 4
-  reg [1:0] group_lane;
-  always @* begin
-    eb_fill_data = 128'd0;
-    group_lane   = 2'd0;
-    for (w = 0; w < Ways; w = w + 1) begin
-      group_lane = lane(c2_way_reg, w[1:0]);
-      eb_fill_data[w*32+:32] = data_rdata[group_lane*39+:32];
-    end
-  end
+  dkd_dcache_err u_err (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .drop_valid  (drop_valid),
+      .drop_addr   (sd_addr),
+      .drop_taken  (drain_dropped),
+      .wb_err_valid(wb_err_valid),
+      .wb_err_ctx  (wb_err_ctx),
+      .wb_err_addr (wb_err_addr),
+      .wb_err_taken(wb_err_taken),
+      .err_valid   (err_valid),
+      .err_ready   (err_ready),
+      .err_ctx     (err_ctx),
+      .err_addr    (err_addr)
+  );
 
   // next state of the tables
   reg [Sets*Ways-1:0] valid_next;
@@ -502,10 +398,6 @@ module dkd_dcache (
   reg [Ctx*3-1:0] dr_state_next;
   reg [Ctx*MshrW-1:0] dr_mshr_next;
   reg [Ctx-1:0] drain_written;
-  reg [Ctx-1:0] drain_dropped;
-  reg drop_valid;
-  reg [CtxW-1:0] drop_ctx;
-  reg [31:0] drop_addr;
   reg pw_set;
   reg pw_sc_next;
   reg [WayW-1:0] pw_way_next;
@@ -528,10 +420,6 @@ module dkd_dcache (
     dr_state_next = dr_state_reg;
     dr_mshr_next = dr_mshr_reg;
     drain_written = {Ctx{1'b0}};
-    drain_dropped = {Ctx{1'b0}};
-    drop_valid = 1'b0;
-    drop_ctx = {CtxW{1'b0}};
-    drop_addr = 32'd0;
     pw_set = 1'b0;
     pw_sc_next = 1'b0;
     pw_way_next = c2_hit_way;
@@ -554,7 +442,6 @@ module dkd_dcache (
     alloc_id = miss_mshr;
     alloc_way = victim_way;
     alloc_victim = victim_valid;
-    alloc_row = tag_rdata[victim_way[1]*64+:64];
     repl_step = 1'b0;
 
     // done and aborted operations
@@ -596,7 +483,7 @@ module dkd_dcache (
         eb_alloc_line = {1'b1, victim_tag, victim_set};
         eb_alloc_set = victim_set;
         eb_alloc_way = victim_slot;
-        eb_alloc_ctx = {CtxW{1'b0}};
+        eb_alloc_ctx = victim_ctx;
         eb_alloc_cmo = 1'b0;
       end else begin
         victim_done[victim_id] = 1'b1;
@@ -662,7 +549,7 @@ module dkd_dcache (
           op_state_next[c2_ctx_reg*3+:3] = OpDone;
         end
         `DKD_DC_RQ_CLEANALL, `DKD_DC_RQ_FLUSHALL: begin
-          if (walk_want == {Ways{1'b0}}) begin
+          if (walk_none) begin
             if (c2_set == LastSet) begin
               op_state_next[c2_ctx_reg*3+:3] = OpDone;
             end else begin
@@ -759,14 +646,19 @@ module dkd_dcache (
         end
         if ((dr_state_reg[c*3+:3] == DrMshr && dr_mshr_reg[c*MshrW+:MshrW] == fill_id) ||
             dr_state_reg[c*3+:3] == DrAny) begin
-          dr_state_next[c*3+:3] = DrIdle;
           if (fill_err && dr_state_reg[c*3+:3] == DrMshr) begin
-            drain_dropped[c] = 1'b1;
-            drop_valid = 1'b1;
-            drop_ctx = c[CtxW-1:0];
-            drop_addr = sd_addr[c*32+:32];
+            dr_state_next[c*3+:3] = DrDrop;
+          end else begin
+            dr_state_next[c*3+:3] = DrIdle;
           end
         end
+      end
+    end
+
+    // a dropped drain leaves the store buffer with its report
+    for (c = 0; c < Ctx; c = c + 1) begin
+      if (drain_dropped[c]) begin
+        dr_state_next[c*3+:3] = DrIdle;
       end
     end
   end
@@ -782,14 +674,7 @@ module dkd_dcache (
       pw_valid_reg <= 1'b0;
       job_valid_reg <= 1'b0;
       c2_src_reg <= SrcNone;
-      rr_reg <= {ReqW{1'b0}};
-      starve_reg <= 3'd0;
     end else begin
-      if (c1_load && queue_waiting) begin
-        starve_reg <= starve_reg + 1'b1;
-      end else if (!c1_beat && !c1_write) begin
-        starve_reg <= 3'd0;
-      end
       valid_reg <= valid_next;
       dirty_reg <= dirty_next;
       if (repl_step) begin
@@ -807,9 +692,6 @@ module dkd_dcache (
         job_valid_reg <= 1'b1;
       end else if (c1_job && job_group_reg == 2'd3) begin
         job_valid_reg <= 1'b0;
-      end
-      if (c1_pick) begin
-        rr_reg <= pick + 1'b1;
       end
       if (c1_beat || c1_write) begin
         c2_src_reg <= SrcNone;
@@ -866,12 +748,14 @@ module dkd_dcache (
       .alloc_id        (alloc_id),
       .alloc_line      (c2_line),
       .alloc_way       (alloc_way),
+      .alloc_ctx       (c2_ctx_reg),
       .alloc_victim    (alloc_victim),
       .alloc_row       (alloc_row),
       .mshr_busy       (mshr_busy),
       .mshr_line       (mshr_line),
       .mshr_way        (mshr_way),
       .mshr_row        (mshr_row),
+      .mshr_ctx        (mshr_ctx),
       .victim_req      (victim_req),
       .victim_start    (victim_start),
       .victim_done     (victim_done),
@@ -913,11 +797,14 @@ module dkd_dcache (
       .dc_wb_resp_tag  (dc_wb_resp_tag),
       .dc_wb_resp_err  (dc_wb_resp_err),
       .err_valid       (wb_err_valid),
+      .err_taken       (wb_err_taken),
       .err_ctx         (wb_err_ctx),
       .err_addr        (wb_err_addr)
   );
 
   // outputs
+  genvar g;
+
   assign lk_hit   = (c2_src_reg == SrcLoad) && c2_hit;
   assign lk_rdata = c2_hit_word;
 
@@ -929,16 +816,12 @@ module dkd_dcache (
 
   assign rq_rdata = op_rdata_reg;
   assign rq_fault = op_fault_reg;
-  assign sd_done = drain_written;
-  assign sd_drop = drain_dropped;
+  assign sd_done  = drain_written;
+  assign sd_drop  = drain_dropped;
 
   assign cw_valid = c1_write;
-  assign cw_ctx = pw_ctx_reg;
-  assign cw_addr = pw_addr_reg[31:4];
+  assign cw_ctx   = pw_ctx_reg;
+  assign cw_addr  = pw_addr_reg[31:4];
 
-  // a write-back error in the same cycle as a dropped drain wins
-  assign err_valid = wb_err_valid | drop_valid;
-  assign err_ctx = wb_err_valid ? wb_err_ctx : drop_ctx;
-  assign err_addr = wb_err_valid ? wb_err_addr : drop_addr;
 
 endmodule

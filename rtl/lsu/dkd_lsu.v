@@ -18,7 +18,7 @@ module dkd_lsu (
     input wire [          31:0] ls_wdata,
     input wire                  ls_primary,
 
-    // protection and watchpoints of the ex1 access
+    // protection of the ex2 access, watchpoints of the ex1 access
     output wire [             `DKD_MPU_ADDR] mpu_data_addr,
     input  wire [             `DKD_NCTX-1:0] mpu_load_fault,
     input  wire [             `DKD_NCTX-1:0] mpu_store_fault,
@@ -53,6 +53,7 @@ module dkd_lsu (
     input wire [           `DKD_NCTX-1:0] fl_kill_all,
     input wire [           `DKD_NCTX-1:0] fl_kill_young,
     input wire [`DKD_NCTX*`DKD_SEQ_W-1:0] fl_seq,
+    input wire [           `DKD_NCTX-1:0] resv_drop,
 
     // store buffer status
     output wire [`DKD_NCTX*3-1:0] sb_free_cnt,
@@ -146,14 +147,11 @@ module dkd_lsu (
   localparam [1:0] RegionSys = 2'b10;
   localparam [1:0] RegionDev = 2'b11;
 
-  localparam [1:0] SizeHalf = 2'd1;
-  localparam [1:0] SizeWord = 2'd2;
   localparam [3:0] FullStrb = 4'hF;
 
   localparam [31:0] DtcmBase = `DKD_DTCM_BASE;
   localparam [31:0] SysBase = `DKD_SYS_BASE;
   localparam [31:0] DevBase = `DKD_DEV_BASE;
-  localparam [31:0] CacheBase = `DKD_CACHE_BASE;
 
   function automatic younger;
     input [SeqW-1:0] seq;
@@ -227,217 +225,103 @@ module dkd_lsu (
     end
   endfunction
 
-  function automatic mapped;
-    input [31:16] address;
-    begin
-      mapped = (address[31:TcmAw] == DtcmBase[31:TcmAw]) ||
-          (address[31:`DKD_SYS_AW] == SysBase[31:`DKD_SYS_AW]) ||
-          (address[31:`DKD_DEV_AW] == DevBase[31:`DKD_DEV_AW]) ||
-          (address[31:`DKD_CACHE_AW] == CacheBase[31:`DKD_CACHE_AW]);
-    end
-  endfunction
-
-  function automatic [RqW-1:0] cmo_kind;
-    input [`DKD_OP_W-1:0] op;
-    begin
-      case (op)
-        `DKD_CMO_DCLEAN: cmo_kind = `DKD_DC_RQ_CLEAN;
-        `DKD_CMO_DINVAL: cmo_kind = `DKD_DC_RQ_INVAL;
-        `DKD_CMO_DFLUSH: cmo_kind = `DKD_DC_RQ_FLUSH;
-        `DKD_CMO_DCLEANALL: cmo_kind = `DKD_DC_RQ_CLEANALL;
-        `DKD_CMO_DINVALALL: cmo_kind = `DKD_DC_RQ_INVALALL;
-        default: cmo_kind = `DKD_DC_RQ_FLUSHALL;
-      endcase
-    end
-  endfunction
-
-  function automatic [3:0] byte_mask;
-    input [1:0] size;
-    input [1:0] offset;
-    begin
-      case (size)
-        2'd0: byte_mask = 4'b0001 << offset;
-        SizeHalf: byte_mask = 4'b0011 << offset;
-        default: byte_mask = FullStrb;
-      endcase
-    end
-  endfunction
-
   wire [Ctx-1:0] primary_mask = primary_valid ? ({{(Ctx - 1) {1'b0}}, 1'b1} << primary_ctx) : {Ctx{1'b0}};
 
-  // ex1 address and decode
-  wire [31:0] ex1_addr = ls_base + ls_imm;
-  wire ex1_lr = ~ls_cmo & (ls_op == `DKD_LSU_LR);
-  wire ex1_sc = ~ls_cmo & (ls_op == `DKD_LSU_SC);
-  wire ex1_load = ~ls_cmo & ((ls_op == `DKD_LSU_LB) | (ls_op == `DKD_LSU_LH) | (ls_op == `DKD_LSU_LW) |
-                             (ls_op == `DKD_LSU_LBU) | (ls_op == `DKD_LSU_LHU) | ex1_lr);
-  wire [1:0] ex1_size = (ex1_lr | ex1_sc) ? SizeWord : ls_op[1:0];
-  wire ex1_misalign = (ex1_size == SizeWord) ? (ex1_addr[1:0] != 2'b00) :
-                      (ex1_size == SizeHalf) ? ex1_addr[0] : 1'b0;
-  wire [1:0] ex1_region = region_of(ex1_addr[31:16]);
-  wire ex1_unmapped = ~mapped(ex1_addr[31:16]);
-  wire [3:0] ex1_strb = byte_mask(ex1_size, ex1_addr[1:0]);
-  wire [31:0] ex1_lanes = (ex1_size == SizeWord) ? ls_wdata :
-                          (ex1_size == SizeHalf) ? {2{ls_wdata[15:0]}} : {4{ls_wdata[7:0]}};
-
-  // mpu, cache maintenance by address counts as a store
-  wire ex1_store_side = ls_cmo ? (ls_op < `DKD_CMO_ALL_FIRST) :
-      ((ls_op == `DKD_LSU_SB) | (ls_op == `DKD_LSU_SH) | (ls_op == `DKD_LSU_SW) | ex1_sc);
-  wire ex1_mpu_fault = (ex1_load & mpu_load_fault[ls_ctx]) | (ex1_store_side & mpu_store_fault[ls_ctx]);
-
-  // watchpoints on the data word, never on the first packet after a resume or step
-  wire ex1_skip = trig_skip[ls_ctx] & (trig_skip_seq[ls_ctx*SeqW+:SeqW] == ls_seq);
-  reg ex1_watch;
-  integer w;
-
-  always @* begin
-    ex1_watch = 1'b0;
-    for (w = 0; w < `DKD_DBG_NWP; w = w + 1) begin
-      if (wp_mask[w*Ctx+{30'd0, ls_ctx}] && (wp_addr[w*30+:30] == ex1_addr[31:2])
-          && ((ex1_load && wp_load[w]) || (ex1_store_side && !ls_cmo && wp_store[w]))) begin
-        ex1_watch = !ex1_skip;
-      end
-    end
-  end
-
-  wire ex1_kill = fl_kill_all[ls_ctx] | (fl_kill_young[ls_ctx] & younger(
-      ls_seq, fl_seq[ls_ctx*SeqW+:SeqW]
-  ));
-
-  wire ld_valid = ls_valid & ex1_load & ~ex1_misalign & (ex1_region == RegionTcm);
+  // access stages
+  wire [31:2] ex1_word_addr;
+  wire ex1_lr;
+  wire ld_valid;
   wire ld_gnt;
   wire [31:0] ld_rdata;
-
-  wire lk_valid = ls_valid & ex1_load & ~ex1_misalign & ~ex1_unmapped & (ex1_region == RegionCache);
+  wire lk_valid;
   wire lk_gnt;
   wire lk_hit;
   wire [31:0] lk_rdata;
-
-  // ex2 stage
-  reg ex2_valid_reg;
-  reg [CtxW-1:0] ex2_ctx_reg;
-  reg [SeqW-1:0] ex2_seq_reg;
-  reg [`DKD_OP_W-1:0] ex2_op_reg;
-  reg ex2_cmo_reg;
-  reg [31:0] ex2_addr_reg;
-  reg [1:0] ex2_region_reg;
-  reg ex2_unmapped_reg;
-  reg ex2_cgnt_reg;
-  reg ex2_misalign_reg;
-  reg [1:0] ex2_size_reg;
-  reg [3:0] ex2_strb_reg;
-  reg [31:0] ex2_lanes_reg;
-  reg ex2_gnt_reg;
-  reg ex2_mpu_reg;
-  reg ex2_watch_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex2_valid_reg <= 1'b0;
-    end else begin
-      ex2_valid_reg <= ls_valid & ~ex1_kill;
-    end
-  end
-
-  always @(posedge clk) begin
-    ex2_ctx_reg <= ls_ctx;
-    ex2_seq_reg <= ls_seq;
-    ex2_op_reg <= ls_op;
-    ex2_cmo_reg <= ls_cmo;
-    ex2_addr_reg <= ex1_addr;
-    ex2_region_reg <= ex1_region;
-    ex2_unmapped_reg <= ex1_unmapped;
-    ex2_cgnt_reg <= lk_gnt;
-    ex2_misalign_reg <= ex1_misalign;
-    ex2_size_reg <= ex1_size;
-    ex2_strb_reg <= ex1_strb;
-    ex2_lanes_reg <= ex1_lanes;
-    ex2_gnt_reg <= ld_gnt;
-    ex2_mpu_reg <= ex1_mpu_fault;
-    ex2_watch_reg <= ex1_watch;
-  end
-
-  // ex2 decode
-  wire ex2_lr = ~ex2_cmo_reg & (ex2_op_reg == `DKD_LSU_LR);
-  wire ex2_sc = ~ex2_cmo_reg & (ex2_op_reg == `DKD_LSU_SC);
-  wire ex2_fence = ~ex2_cmo_reg & (ex2_op_reg == `DKD_LSU_FENCE);
-  wire ex2_load = ~ex2_cmo_reg & ((ex2_op_reg == `DKD_LSU_LB) | (ex2_op_reg == `DKD_LSU_LH) |
-                                  (ex2_op_reg == `DKD_LSU_LW) | (ex2_op_reg == `DKD_LSU_LBU) |
-                                  (ex2_op_reg == `DKD_LSU_LHU) | ex2_lr);
-  wire ex2_store = ~ex2_cmo_reg & ((ex2_op_reg == `DKD_LSU_SB) | (ex2_op_reg == `DKD_LSU_SH) |
-                                   (ex2_op_reg == `DKD_LSU_SW));
-  wire ex2_access = ex2_load | ex2_store | ex2_sc;
-  wire ex2_in_tcm = (ex2_region_reg == RegionTcm);
-  wire ex2_in_cache = (ex2_region_reg == RegionCache) & ~ex2_unmapped_reg;
-  wire ex2_io = ex2_region_reg[1];
-  wire ex2_bad_region = ex2_unmapped_reg | ((ex2_lr | ex2_sc) & ~ex2_in_tcm & ~ex2_in_cache);
-  // a watchpoint comes first, then misalignment, then the access faults
-  wire ex2_cmo_addr = ex2_cmo_reg & (ex2_op_reg < `DKD_CMO_ALL_FIRST);
-  wire ex2_fault = ex2_valid_reg & ((ex2_access & (ex2_misalign_reg | ex2_bad_region | ex2_mpu_reg |
-                                                   ex2_watch_reg)) | (ex2_cmo_addr & ex2_mpu_reg));
-  wire ex2_load_side = ex2_load;
-  wire [CauseW-1:0] ex2_cause = ex2_watch_reg ? `DKD_EXC_DBG_WATCH :
-      ex2_misalign_reg ? (ex2_load_side ? `DKD_EXC_LOAD_MISALIGN : `DKD_EXC_STORE_MISALIGN) :
-                         (ex2_load_side ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT);
-
-  wire ex2_kill = fl_kill_all[ex2_ctx_reg] | (fl_kill_young[ex2_ctx_reg] & younger(
-      ex2_seq_reg, fl_seq[ex2_ctx_reg*SeqW+:SeqW]
-  ));
-
-  // store buffer lookup for the ex2 load
   wire [Ctx-1:0] fwd_hit;
   wire [Ctx-1:0] fwd_full;
   wire [Ctx*32-1:0] fwd_data;
-  wire ex2_fwd_hit = fwd_hit[ex2_ctx_reg];
-  wire ex2_fwd_full = fwd_full[ex2_ctx_reg];
-  wire [31:0] ex2_fwd_data = fwd_data[ex2_ctx_reg*32+:32];
+  wire [CtxW-1:0] ex2_ctx;
+  wire [SeqW-1:0] ex2_seq;
+  wire [`DKD_OP_W-1:0] ex2_op;
+  wire [31:0] ex2_addr;
+  wire [1:0] ex2_region;
+  wire [1:0] ex2_size;
+  wire [3:0] ex2_strb;
+  wire [31:0] ex2_lanes;
+  wire ex2_push;
+  wire ex2_claim;
+  wire ex2_start;
+  wire ex2_load_wait;
+  wire ex2_io_wait;
+  wire ex2_sc_wait;
+  wire ex2_fence_wait;
+  wire ex2_cache_wait;
+  wire [RqW-1:0] ex2_cache_kind;
+  wire ex2_lr_set;
+  wire ex2_lr_tcm;
 
-  // lr always reads the bank so that its reservation starts at the read
-  wire ex2_tcm_load = ex2_valid_reg & ex2_load & ex2_in_tcm & ~ex2_fault;
-  wire ex2_forward = ex2_fwd_hit & ex2_fwd_full & ~ex2_lr;
-  wire ex2_from_ram = ~ex2_fwd_hit & ex2_gnt_reg;
-  wire ex2_load_done = ex2_tcm_load & (ex2_forward | ex2_from_ram);
-  wire ex2_load_wait = ex2_tcm_load & ~(ex2_forward | ex2_from_ram);
-  wire ex2_io_wait = ex2_valid_reg & ex2_load & ex2_io & ~ex2_fault;
-  wire ex2_sc_wait = ex2_valid_reg & ex2_sc & ex2_in_tcm & ~ex2_fault;
-  wire ex2_fence_wait = ex2_valid_reg & ex2_fence;
-
-  // cacheable loads hit in ex2, everything else of the d-cache waits at wb
-  wire ex2_cache_load = ex2_valid_reg & ex2_load & ex2_in_cache & ~ex2_fault;
-  wire ex2_from_cache = ~ex2_fwd_hit & ex2_cgnt_reg & lk_hit;
-  wire ex2_cache_done = ex2_cache_load & (ex2_forward | ex2_from_cache);
-  wire ex2_cmo_op = (ex2_op_reg == `DKD_CMO_DCLEAN) | (ex2_op_reg == `DKD_CMO_DINVAL) |
-                    (ex2_op_reg == `DKD_CMO_DFLUSH);
-  wire ex2_cmo_all = (ex2_op_reg == `DKD_CMO_DCLEANALL) | (ex2_op_reg == `DKD_CMO_DINVALALL) |
-                     (ex2_op_reg == `DKD_CMO_DFLUSHALL);
-  wire ex2_cmo_cache = ex2_valid_reg & ex2_cmo_reg & ((ex2_cmo_op & ex2_in_cache) | ex2_cmo_all);
-  wire ex2_cache_wait = (ex2_cache_load & ~(ex2_forward | ex2_from_cache)) |
-                        (ex2_valid_reg & ex2_sc & ex2_in_cache & ~ex2_fault) | ex2_cmo_cache;
-  wire [RqW-1:0] ex2_cache_kind = ex2_cmo_reg ? cmo_kind(
-      ex2_op_reg
-  ) : ex2_sc ? `DKD_DC_RQ_SC : `DKD_DC_RQ_LOAD;
-  wire ex2_store_done = ex2_valid_reg & ex2_store & ~ex2_fault;
-
-  wire [31:0] ex2_load_data;
-  dkd_lsu_align u_ex2_align (
-      .op    (ex2_op_reg),
-      .offset(ex2_addr_reg[1:0]),
-      .word  (ex2_forward ? ex2_fwd_data : ex2_in_cache ? lk_rdata : ld_rdata),
-      .data  (ex2_load_data)
+  dkd_lsu_ex u_ex (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ls_valid       (ls_valid),
+      .ls_ctx         (ls_ctx),
+      .ls_seq         (ls_seq),
+      .ls_op          (ls_op),
+      .ls_cmo         (ls_cmo),
+      .ls_base        (ls_base),
+      .ls_imm         (ls_imm),
+      .ls_wdata       (ls_wdata),
+      .mpu_data_addr  (mpu_data_addr),
+      .mpu_load_fault (mpu_load_fault),
+      .mpu_store_fault(mpu_store_fault),
+      .wp_addr        (wp_addr),
+      .wp_mask        (wp_mask),
+      .wp_load        (wp_load),
+      .wp_store       (wp_store),
+      .trig_skip      (trig_skip),
+      .trig_skip_seq  (trig_skip_seq),
+      .fl_kill_all    (fl_kill_all),
+      .fl_kill_young  (fl_kill_young),
+      .fl_seq         (fl_seq),
+      .ex1_word_addr  (ex1_word_addr),
+      .ex1_lr         (ex1_lr),
+      .ld_valid       (ld_valid),
+      .ld_gnt         (ld_gnt),
+      .ld_rdata       (ld_rdata),
+      .lk_valid       (lk_valid),
+      .lk_gnt         (lk_gnt),
+      .lk_hit         (lk_hit),
+      .lk_rdata       (lk_rdata),
+      .fwd_hit        (fwd_hit),
+      .fwd_full       (fwd_full),
+      .fwd_data       (fwd_data),
+      .ls_ex2_valid   (ls_ex2_valid),
+      .ls_ex2_done    (ls_ex2_done),
+      .ls_ex2_rdata   (ls_ex2_rdata),
+      .ls_ex2_wait    (ls_ex2_wait),
+      .ls_ex2_fault   (ls_ex2_fault),
+      .ls_ex2_cause   (ls_ex2_cause),
+      .ls_ex2_tval    (ls_ex2_tval),
+      .ex2_ctx        (ex2_ctx),
+      .ex2_seq        (ex2_seq),
+      .ex2_op         (ex2_op),
+      .ex2_addr       (ex2_addr),
+      .ex2_region     (ex2_region),
+      .ex2_size       (ex2_size),
+      .ex2_strb       (ex2_strb),
+      .ex2_lanes      (ex2_lanes),
+      .ex2_push       (ex2_push),
+      .ex2_claim      (ex2_claim),
+      .ex2_start      (ex2_start),
+      .ex2_load_wait  (ex2_load_wait),
+      .ex2_io_wait    (ex2_io_wait),
+      .ex2_sc_wait    (ex2_sc_wait),
+      .ex2_fence_wait (ex2_fence_wait),
+      .ex2_cache_wait (ex2_cache_wait),
+      .ex2_cache_kind (ex2_cache_kind),
+      .ex2_lr_set     (ex2_lr_set),
+      .ex2_lr_tcm     (ex2_lr_tcm)
   );
-
-  assign mpu_data_addr = ex1_addr[`DKD_MPU_ADDR];
-  assign ls_ex2_valid = ex2_valid_reg;
-  assign ls_ex2_done  = ex2_load_done | ex2_cache_done | ex2_store_done |
-                        (ex2_valid_reg & ex2_cmo_reg & ~ex2_cmo_cache);
-  assign ls_ex2_wait = ex2_load_wait | ex2_io_wait | ex2_sc_wait | ex2_fence_wait | ex2_cache_wait;
-  assign ls_ex2_rdata = (ex2_load_done | ex2_cache_done) ? ex2_load_data : 32'd0;
-  assign ls_ex2_fault = ex2_fault;
-  assign ls_ex2_cause = ex2_fault ? ex2_cause : {CauseW{1'b0}};
-  assign ls_ex2_tval = ex2_fault ? ex2_addr_reg : 32'd0;
-
-  wire ex2_push = ex2_store_done & ~ex2_kill;
-  wire ex2_start = ls_ex2_wait & ~ex2_kill;
 
   // per context store buffer and waiting operation
   wire [Ctx-1:0] head_valid;
@@ -494,13 +378,13 @@ module dkd_lsu (
       dkd_stbuf u_stbuf (
           .clk          (clk),
           .rst_n        (rst_n),
-          .push         (ex2_push && (ex2_ctx_reg == c)),
-          .push_seq     (ex2_seq_reg),
-          .push_region  (ex2_region_reg),
-          .push_addr    (ex2_addr_reg),
-          .push_data    (ex2_lanes_reg),
-          .push_strb    (ex2_strb_reg),
-          .push_size    (ex2_size_reg),
+          .push         (ex2_push && (ex2_ctx == c)),
+          .push_seq     (ex2_seq),
+          .push_region  (ex2_region),
+          .push_addr    (ex2_addr),
+          .push_data    (ex2_lanes),
+          .push_strb    (ex2_strb),
+          .push_size    (ex2_size),
           .cm_valid     (cm_valid[c]),
           .cm_seq       (cm_seq[c*SeqW+:SeqW]),
           .fl_kill_all  (fl_kill_all[c]),
@@ -513,8 +397,8 @@ module dkd_lsu (
           .head_data    (head_data[c*32+:32]),
           .head_strb    (head_strb[c*4+:4]),
           .head_size    (head_size[c*2+:2]),
-          .fwd_addr     (ex2_addr_reg[31:2]),
-          .fwd_strb     (ex2_strb_reg),
+          .fwd_addr     (ex2_addr[31:2]),
+          .fwd_strb     (ex2_strb),
           .fwd_hit      (fwd_hit[c]),
           .fwd_full     (fwd_full[c]),
           .fwd_data     (fwd_data[c*32+:32]),
@@ -530,18 +414,18 @@ module dkd_lsu (
       dkd_lsu_wait u_wait (
           .clk          (clk),
           .rst_n        (rst_n),
-          .start        (ex2_start && (ex2_ctx_reg == c)),
+          .start        (ex2_start && (ex2_ctx == c)),
           .start_load   (ex2_load_wait),
           .start_io     (ex2_io_wait),
           .start_sc     (ex2_sc_wait),
           .start_fence  (ex2_fence_wait),
           .start_cache  (ex2_cache_wait),
           .start_kind   (ex2_cache_kind),
-          .start_seq    (ex2_seq_reg),
-          .start_op     (ex2_op_reg),
-          .start_addr   (ex2_addr_reg),
-          .start_strb   (ex2_strb_reg),
-          .start_wdata  (ex2_lanes_reg),
+          .start_seq    (ex2_seq),
+          .start_op     (ex2_op),
+          .start_addr   (ex2_addr),
+          .start_strb   (ex2_strb),
+          .start_wdata  (ex2_lanes),
           .fl_kill_all  (fl_kill_all[c]),
           .fl_kill_young(fl_kill_young[c]),
           .fl_seq       (fl_seq[c*SeqW+:SeqW]),
@@ -583,7 +467,7 @@ module dkd_lsu (
 
       // the store in ex2 takes its entry at the end of this cycle, and issue
       // counts only the stores still in rd and ex1
-      wire ex2_store_here = ex2_valid_reg && ex2_store && !ex2_fault && (ex2_ctx_reg == c);
+      wire ex2_store_here = ex2_claim && (ex2_ctx == c);
       wire [2:0] free_here = stbuf_free[c*3+:3];
       assign sb_free_cnt[c*3+:3] = (ex2_store_here && (free_here != 3'd0)) ? free_here - 3'd1 : free_here;
 
@@ -638,7 +522,7 @@ module dkd_lsu (
       .primary_valid  (primary_valid),
       .ld_valid       (ld_valid),
       .ld_primary     (ls_primary),
-      .ld_addr        (ex1_addr[TcmAw-1:2]),
+      .ld_addr        (ex1_word_addr[TcmAw-1:2]),
       .ld_gnt         (ld_gnt),
       .ld_rdata       (ld_rdata),
       .rl_valid       (rl_valid),
@@ -661,136 +545,47 @@ module dkd_lsu (
       .dtcm_dma_rdata (dtcm_dma_rdata)
   );
 
-  // reservations. an lr keeps its read's reservation in a pending copy
-  // until its packet commits, so a flushed lr never leaves one behind
-  reg [Ctx-1:0] resv_valid_reg;
-  reg [Ctx*GranW-1:0] resv_gran_reg;
-  reg [Ctx-1:0] pend_valid_reg;
-  reg [Ctx-1:0] pend_ok_reg;
-  reg [Ctx*GranW-1:0] pend_gran_reg;
-  reg [Ctx*SeqW-1:0] pend_seq_reg;
-  reg [Ctx-1:0] resv_set;
-  reg [Ctx*GranW-1:0] resv_set_gran;
-  reg [Ctx*SeqW-1:0] resv_set_seq;
-  reg [Ctx-1:0] resv_set_kill;
-  reg [Ctx-1:0] pend_commit;
-  reg [Ctx-1:0] pend_kill;
-  reg [Ctx-1:0] resv_hit_old;
-  reg [Ctx-1:0] resv_hit_new;
-  reg [Ctx-1:0] resv_hit_pend;
-  integer d;
-
-  wire dma_write = dtcm_dma_gnt & dtcm_dma_we;
-  wire [GranW-1:0] dma_gran = {DtcmBase[31:TcmAw], dtcm_dma_addr[TcmAw-1:4]};
-  wire ex1_lr_read = ld_gnt & ex1_lr & ~ex1_mpu_fault & ~ex1_watch;
-  wire ex2_lr_cache = ex2_cache_done & ex2_lr & ~ex2_kill;
+  // reservations
+  reg [Ctx*(TcmAw-4)-1:0] wr_index;
+  reg [Ctx*GranW-1:0] wait_gran;
 
   always @* begin
     for (i = 0; i < Ctx; i = i + 1) begin
-      resv_set[i] = (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) ||
-          (ex2_lr_cache && (ex2_ctx_reg == i[CtxW-1:0])) || wait_resv_set[i];
-      if (ex1_lr_read && (ls_ctx == i[CtxW-1:0])) begin
-        resv_set_gran[i*GranW+:GranW] = ex1_addr[31:4];
-        resv_set_seq[i*SeqW+:SeqW] = ls_seq;
-      end else if (ex2_lr_cache && (ex2_ctx_reg == i[CtxW-1:0])) begin
-        resv_set_gran[i*GranW+:GranW] = ex2_addr_reg[31:4];
-        resv_set_seq[i*SeqW+:SeqW] = ex2_seq_reg;
-      end else begin
-        resv_set_gran[i*GranW+:GranW] = wait_addr[i*32+4+:GranW];
-        resv_set_seq[i*SeqW+:SeqW] = wait_seq[i*SeqW+:SeqW];
-      end
-      resv_set_kill[i] = fl_kill_all[i] |
-          (fl_kill_young[i] & younger(resv_set_seq[i*SeqW+:SeqW], fl_seq[i*SeqW+:SeqW]));
-      pend_commit[i] = pend_valid_reg[i] & cm_valid[i] & (cm_seq[i*SeqW+:SeqW] == pend_seq_reg[i*SeqW+:SeqW]);
-      pend_kill[i] = fl_kill_all[i] |
-          (fl_kill_young[i] & younger(pend_seq_reg[i*SeqW+:SeqW], fl_seq[i*SeqW+:SeqW]));
-      resv_hit_old[i] = dma_write && (dma_gran == resv_gran_reg[i*GranW+:GranW]);
-      resv_hit_new[i] = dma_write && (dma_gran == resv_set_gran[i*GranW+:GranW]);
-      resv_hit_pend[i] = dma_write && (dma_gran == pend_gran_reg[i*GranW+:GranW]);
-      for (d = 0; d < Ctx; d = d + 1) begin
-        if (d != i && wr_done[d]) begin
-          if ({DtcmBase[31:TcmAw], wr_addr[d*WordW+2+:TcmAw-4]} == resv_gran_reg[i*GranW+:GranW]) begin
-            resv_hit_old[i] = 1'b1;
-          end
-          if ({DtcmBase[31:TcmAw], wr_addr[d*WordW+2+:TcmAw-4]} == resv_set_gran[i*GranW+:GranW]) begin
-            resv_hit_new[i] = 1'b1;
-          end
-          if ({DtcmBase[31:TcmAw], wr_addr[d*WordW+2+:TcmAw-4]} == pend_gran_reg[i*GranW+:GranW]) begin
-            resv_hit_pend[i] = 1'b1;
-          end
-        end
-      end
-      if (cw_valid && (cw_ctx != i[CtxW-1:0])) begin
-        if (cw_addr[31:4] == resv_gran_reg[i*GranW+:GranW]) begin
-          resv_hit_old[i] = 1'b1;
-        end
-        if (cw_addr[31:4] == resv_set_gran[i*GranW+:GranW]) begin
-          resv_hit_new[i] = 1'b1;
-        end
-        if (cw_addr[31:4] == pend_gran_reg[i*GranW+:GranW]) begin
-          resv_hit_pend[i] = 1'b1;
-        end
-      end
+      wr_index[i*(TcmAw-4)+:TcmAw-4] = wr_addr[i*WordW+2+:TcmAw-4];
+      wait_gran[i*GranW+:GranW] = wait_addr[i*32+4+:GranW];
     end
   end
 
-  // pending lr, a commit wins over a kill in the same cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pend_valid_reg <= {Ctx{1'b0}};
-    end else begin
-      for (i = 0; i < Ctx; i = i + 1) begin
-        if (resv_set[i] && !resv_set_kill[i]) begin
-          pend_valid_reg[i] <= 1'b1;
-        end else if (pend_commit[i] || pend_kill[i]) begin
-          pend_valid_reg[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < Ctx; i = i + 1) begin
-      if (resv_set[i]) begin
-        pend_ok_reg[i] <= ~resv_hit_new[i];
-        pend_gran_reg[i*GranW+:GranW] <= resv_set_gran[i*GranW+:GranW];
-        pend_seq_reg[i*SeqW+:SeqW] <= resv_set_seq[i*SeqW+:SeqW];
-      end else if (resv_hit_pend[i]) begin
-        pend_ok_reg[i] <= 1'b0;
-      end
-    end
-  end
-
-  // committed reservation
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      resv_valid_reg <= {Ctx{1'b0}};
-    end else begin
-      for (i = 0; i < Ctx; i = i + 1) begin
-        if (pend_commit[i]) begin
-          resv_valid_reg[i] <= pend_ok_reg[i] & ~resv_hit_pend[i];
-        end else if (resv_hit_old[i] || wait_resv_clear[i]) begin
-          resv_valid_reg[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < Ctx; i = i + 1) begin
-      if (pend_commit[i]) begin
-        resv_gran_reg[i*GranW+:GranW] <= pend_gran_reg[i*GranW+:GranW];
-      end
-    end
-  end
-
-  genvar r;
-  generate
-    for (r = 0; r < Ctx; r = r + 1) begin : g_resv
-      assign resv_ok[r] = resv_valid_reg[r] &&
-          (resv_gran_reg[r*GranW+:GranW] == wait_addr[r*32+4+:GranW]);
-    end
-  endgenerate
+  dkd_lsu_resv u_resv (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lr_read      (ld_gnt & ex1_lr),
+      .lr_ctx       (ls_ctx),
+      .lr_index     (ex1_word_addr[TcmAw-1:4]),
+      .set_valid    (ex2_lr_set),
+      .set_tcm      (ex2_lr_tcm),
+      .set_ctx      (ex2_ctx),
+      .set_gran     (ex2_addr[31:4]),
+      .set_seq      (ex2_seq),
+      .wait_set     (wait_resv_set),
+      .wait_clear   (wait_resv_clear),
+      .wait_gran    (wait_gran),
+      .wait_seq     (wait_seq),
+      .cm_valid     (cm_valid),
+      .cm_seq       (cm_seq),
+      .fl_kill_all  (fl_kill_all),
+      .fl_kill_young(fl_kill_young),
+      .fl_seq       (fl_seq),
+      .resv_drop    (resv_drop),
+      .dma_write    (dtcm_dma_gnt & dtcm_dma_we),
+      .dma_index    (dtcm_dma_addr[TcmAw-1:4]),
+      .wr_done      (wr_done),
+      .wr_index     (wr_index),
+      .cw_valid     (cw_valid),
+      .cw_ctx       (cw_ctx),
+      .cw_addr      (cw_addr),
+      .resv_ok      (resv_ok)
+  );
 
   // d-cache
   reg [Ctx-1:0] sd_valid;
@@ -801,6 +596,7 @@ module dkd_lsu (
   end
 
   wire dc_err_valid;
+  wire dc_err_ready;
   wire [CtxW-1:0] dc_err_ctx;
   wire [31:0] dc_err_addr;
 
@@ -809,7 +605,7 @@ module dkd_lsu (
       .rst_n           (rst_n),
       .lk_valid        (lk_valid),
       .lk_ctx          (ls_ctx),
-      .lk_addr         (ex1_addr[31:2]),
+      .lk_addr         (ex1_word_addr),
       .lk_gnt          (lk_gnt),
       .lk_hit          (lk_hit),
       .lk_rdata        (lk_rdata),
@@ -832,6 +628,7 @@ module dkd_lsu (
       .cw_addr         (cw_addr),
       .wb_busy         (dc_wb_busy),
       .err_valid       (dc_err_valid),
+      .err_ready       (dc_err_ready),
       .err_ctx         (dc_err_ctx),
       .err_addr        (dc_err_addr),
       .dc_rd_valid     (dc_rd_valid),
@@ -854,34 +651,15 @@ module dkd_lsu (
       .dc_wb_resp_err  (dc_wb_resp_err)
   );
 
-  // bus write errors, a d-cache error that meets a device error waits a cycle
+  // bus write errors, a d-cache error waits while a device error is reported
   wire io_err_set;
   wire [CtxW-1:0] io_err_ctx;
   wire [31:0] io_err_addr;
-  reg held_valid_reg;
-  reg [CtxW-1:0] held_ctx_reg;
-  reg [31:0] held_addr_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid_reg <= 1'b0;
-    end else if (io_err_set) begin
-      held_valid_reg <= held_valid_reg | dc_err_valid;
-    end else begin
-      held_valid_reg <= held_valid_reg & dc_err_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if ((io_err_set && !held_valid_reg) || (!io_err_set && held_valid_reg)) begin
-      held_ctx_reg  <= dc_err_ctx;
-      held_addr_reg <= dc_err_addr;
-    end
-  end
-
-  assign buserr_set  = io_err_set | held_valid_reg | dc_err_valid;
-  assign buserr_ctx  = io_err_set ? io_err_ctx : held_valid_reg ? held_ctx_reg : dc_err_ctx;
-  assign buserr_addr = io_err_set ? io_err_addr : held_valid_reg ? held_addr_reg : dc_err_addr;
+  assign dc_err_ready = ~io_err_set;
+  assign buserr_set   = io_err_set | dc_err_valid;
+  assign buserr_ctx   = io_err_set ? io_err_ctx : dc_err_ctx;
+  assign buserr_addr  = io_err_set ? io_err_addr : dc_err_addr;
 
   // device-like requests
   reg [Ctx-1:0] dev_rd_req;

@@ -9,6 +9,7 @@ module dkd_mshr (
     input wire [`DKD_DC_MSHR_W-1:0] alloc_id,
     input wire [`DKD_DC_LINE_W-1:0] alloc_line,
     input wire [ `DKD_DC_WAY_W-1:0] alloc_way,
+    input wire [    `DKD_CTX_W-1:0] alloc_ctx,
     input wire                      alloc_victim,
     input wire [              63:0] alloc_row,
 
@@ -17,6 +18,7 @@ module dkd_mshr (
     output wire [`DKD_DC_MSHRS*`DKD_DC_LINE_W-1:0] mshr_line,
     output wire [ `DKD_DC_MSHRS*`DKD_DC_WAY_W-1:0] mshr_way,
     output wire [            `DKD_DC_MSHRS*64-1:0] mshr_row,
+    output wire [    `DKD_DC_MSHRS*`DKD_CTX_W-1:0] mshr_ctx,
 
     // victim handling by the cache
     output wire [`DKD_DC_MSHRS-1:0] victim_req,
@@ -66,8 +68,9 @@ module dkd_mshr (
     input  wire [  1:0] dc_wb_resp_tag,
     input  wire         dc_wb_resp_err,
 
-    // write-back errors
+    // write-back errors, held until taken
     output wire                  err_valid,
+    input  wire                  err_taken,
     output wire [`DKD_CTX_W-1:0] err_ctx,
     output wire [          31:0] err_addr
 );
@@ -98,6 +101,7 @@ module dkd_mshr (
   reg [Mshrs*LineW-1:0] ms_line_reg;
   reg [Mshrs*WayW-1:0] ms_way_reg;
   reg [Mshrs*64-1:0] ms_row_reg;
+  reg [Mshrs*CtxW-1:0] ms_ctx_reg;
   reg [Mshrs-1:0] ms_err_reg;
 
   reg [Ebs*2-1:0] eb_state_reg;
@@ -106,6 +110,7 @@ module dkd_mshr (
   reg [Ebs*WayW-1:0] eb_way_reg;
   reg [Ebs*CtxW-1:0] eb_ctx_reg;
   reg [Ebs-1:0] eb_cmo_reg;
+  reg [Ebs-1:0] eb_err_reg;
   reg [Ebs*512-1:0] eb_data_reg;
 
   integer i;
@@ -213,6 +218,7 @@ module dkd_mshr (
       ms_line_reg[alloc_id*LineW+:LineW] <= alloc_line;
       ms_way_reg[alloc_id*WayW+:WayW] <= alloc_way;
       ms_row_reg[alloc_id*64+:64] <= alloc_row;
+      ms_ctx_reg[alloc_id*CtxW+:CtxW] <= alloc_ctx;
     end
   end
 
@@ -227,6 +233,7 @@ module dkd_mshr (
   assign mshr_line  = ms_line_reg;
   assign mshr_way   = ms_way_reg;
   assign mshr_row   = ms_row_reg;
+  assign mshr_ctx   = ms_ctx_reg;
   assign fill_valid = beat_end;
   assign fill_id    = beat_id;
   assign fill_err   = ms_err_reg[beat_id] | line_beat_err;
@@ -316,9 +323,23 @@ module dkd_mshr (
     send_lock_id_reg <= send_id;
   end
 
+  // error report, lowest entry first
+  reg [EbW-1:0] err_id;
+  always @* begin
+    err_id = {EbW{1'b0}};
+    for (i = Ebs - 1; i >= 0; i = i - 1) begin
+      if (eb_err_reg[i]) begin
+        err_id = i[EbW-1:0];
+      end
+    end
+  end
+
+  // an entry answered with an error stays taken until its error is reported,
+  // so that a fence of its context waits for the report
   always @(posedge clk) begin
     if (!rst_n) begin
       eb_state_reg <= {Ebs * 2{1'b0}};
+      eb_err_reg   <= {Ebs{1'b0}};
     end else begin
       for (i = 0; i < Ebs; i = i + 1) begin
         case (eb_state_reg[i*2+:2])
@@ -338,8 +359,17 @@ module dkd_mshr (
             end
           end
           default: begin
-            if (dc_wb_resp_valid && dc_wb_resp_tag == i[EbW-1:0]) begin
-              eb_state_reg[i*2+:2] <= EbFree;
+            if (eb_err_reg[i]) begin
+              if (err_taken && err_id == i[EbW-1:0]) begin
+                eb_err_reg[i] <= 1'b0;
+                eb_state_reg[i*2+:2] <= EbFree;
+              end
+            end else if (dc_wb_resp_valid && dc_wb_resp_tag == i[EbW-1:0]) begin
+              if (dc_wb_resp_err) begin
+                eb_err_reg[i] <= 1'b1;
+              end else begin
+                eb_state_reg[i*2+:2] <= EbFree;
+              end
             end
           end
         endcase
@@ -360,8 +390,8 @@ module dkd_mshr (
     end
   end
 
-  assign err_valid = dc_wb_resp_valid & dc_wb_resp_err;
-  assign err_ctx   = eb_ctx_reg[dc_wb_resp_tag*CtxW+:CtxW];
-  assign err_addr  = {eb_line_reg[dc_wb_resp_tag*LineW+:LineW], 6'd0};
+  assign err_valid = |eb_err_reg;
+  assign err_ctx   = eb_ctx_reg[err_id*CtxW+:CtxW];
+  assign err_addr  = {eb_line_reg[err_id*LineW+:LineW], 6'd0};
 
 endmodule

@@ -88,6 +88,31 @@ module dkd_stbuf (
     end
   end
 
+  // The next state is formed for both a drain and no drain, and pop only
+  // selects between the two at the end. pop comes from the D-TCM bank
+  // arbitration, which waits for the address of the load in EX1.
+  reg [Depth-1:0] stay_valid;
+  reg [Depth-1:0] shift_valid;
+  reg [Depth-1:0] shift_committed;
+  reg [Depth-1:0] push_stay;
+  reg [Depth-1:0] push_shift;
+  reg stay_done;
+  reg shift_done;
+
+  always @* begin
+    stay_valid = keep;
+    shift_valid = keep >> 1;
+    shift_committed = committed_now >> 1;
+    stay_done = 1'b0;
+    shift_done = 1'b0;
+    for (i = 0; i < Depth; i = i + 1) begin
+      push_stay[i] = push && !stay_done && !stay_valid[i];
+      push_shift[i] = push && !shift_done && !shift_valid[i];
+      stay_done = stay_done | push_stay[i];
+      shift_done = shift_done | push_shift[i];
+    end
+  end
+
   // shift out the drained entry, then append
   reg [Depth-1:0] valid_next;
   reg [Depth-1:0] committed_next;
@@ -97,46 +122,26 @@ module dkd_stbuf (
   reg [Depth*32-1:0] data_next;
   reg [Depth*4-1:0] strb_next;
   reg [Depth*2-1:0] size_next;
-  reg push_done;
+  integer above;
 
   always @* begin
-    valid_next = {Depth{1'b0}};
-    committed_next = committed_now;
-    seq_next = seq_reg;
-    region_next = region_reg;
-    addr_next = addr_reg;
-    data_next = data_reg;
-    strb_next = strb_reg;
-    size_next = size_reg;
     for (i = 0; i < Depth; i = i + 1) begin
-      if (pop) begin
-        if (i < Depth - 1) begin
-          valid_next[i] = keep[i+1];
-          committed_next[i] = committed_now[i+1];
-          seq_next[i*SeqW+:SeqW] = seq_reg[(i+1)*SeqW+:SeqW];
-          region_next[i*2+:2] = region_reg[(i+1)*2+:2];
-          addr_next[i*32+:32] = addr_reg[(i+1)*32+:32];
-          data_next[i*32+:32] = data_reg[(i+1)*32+:32];
-          strb_next[i*4+:4] = strb_reg[(i+1)*4+:4];
-          size_next[i*2+:2] = size_reg[(i+1)*2+:2];
-        end
-      end else begin
-        valid_next[i] = keep[i];
-      end
-    end
-    push_done = 1'b0;
-    for (i = 0; i < Depth; i = i + 1) begin
-      if (push && !push_done && !valid_next[i]) begin
-        push_done = 1'b1;
-        valid_next[i] = 1'b1;
-        committed_next[i] = 1'b0;
-        seq_next[i*SeqW+:SeqW] = push_seq;
-        region_next[i*2+:2] = push_region;
-        addr_next[i*32+:32] = push_addr;
-        data_next[i*32+:32] = push_data;
-        strb_next[i*4+:4] = push_strb;
-        size_next[i*2+:2] = push_size;
-      end
+      above = (i < Depth - 1) ? i + 1 : i;
+      valid_next[i] = pop ? (shift_valid[i] | push_shift[i]) : (stay_valid[i] | push_stay[i]);
+      committed_next[i] = pop ? (shift_committed[i] & ~push_shift[i]) :
+          (committed_now[i] & ~push_stay[i]);
+      seq_next[i*SeqW+:SeqW] = pop ? (push_shift[i] ? push_seq : seq_reg[above*SeqW+:SeqW]) :
+          (push_stay[i] ? push_seq : seq_reg[i*SeqW+:SeqW]);
+      region_next[i*2+:2] = pop ? (push_shift[i] ? push_region : region_reg[above*2+:2]) :
+          (push_stay[i] ? push_region : region_reg[i*2+:2]);
+      addr_next[i*32+:32] = pop ? (push_shift[i] ? push_addr : addr_reg[above*32+:32]) :
+          (push_stay[i] ? push_addr : addr_reg[i*32+:32]);
+      data_next[i*32+:32] = pop ? (push_shift[i] ? push_data : data_reg[above*32+:32]) :
+          (push_stay[i] ? push_data : data_reg[i*32+:32]);
+      strb_next[i*4+:4] = pop ? (push_shift[i] ? push_strb : strb_reg[above*4+:4]) :
+          (push_stay[i] ? push_strb : strb_reg[i*4+:4]);
+      size_next[i*2+:2] = pop ? (push_shift[i] ? push_size : size_reg[above*2+:2]) :
+          (push_stay[i] ? push_size : size_reg[i*2+:2]);
     end
   end
 

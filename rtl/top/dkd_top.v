@@ -90,6 +90,7 @@ module dkd_top (
   // frontend to merge
   wire [                      `DKD_NCTX-1:0] fe_head_valid;
   wire [                   `DKD_NCTX*32-1:0] fe_head_pc;
+  wire [                      `DKD_NCTX-1:0] fe_head_bp;
   wire [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop;
   wire [                      `DKD_NCTX-1:0] fe_head_pred_taken;
   wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc;
@@ -319,6 +320,8 @@ module dkd_top (
   wire [                      `DKD_NCTX-1:0] mpu_load_fault;
   wire [                      `DKD_NCTX-1:0] mpu_store_fault;
   wire [                      `DKD_NCTX-1:0] csr_pend;
+  wire [                      `DKD_NCTX-1:0] trap_event;
+  wire [                      `DKD_NCTX-1:0] resv_drop;
 
   // counter events
   wire [                     `DKD_NSLOT-1:0] cnt_issue;
@@ -354,7 +357,10 @@ module dkd_top (
       .fe_head_pred_taken(fe_head_pred_taken),
       .fe_head_pred_pc   (fe_head_pred_pc),
       .fe_head_pred_info (fe_head_pred_info),
+      .fe_head_bp        (fe_head_bp),
       .mg_head_pop       (mg_head_pop),
+      .bp_addr           (bp_addr),
+      .bp_mask           (bp_mask),
       .fe_redirect_valid (fe_redirect_valid),
       .fe_redirect_pc    (fe_redirect_pc),
       .ctx_fetch_en      (ctx_fetch_en & ~csr_pend),
@@ -546,10 +552,9 @@ module dkd_top (
       .mpu_load_fault   (mpu_load_fault),
       .mpu_store_fault  (mpu_store_fault),
       .csr_pend         (csr_pend),
+      .trap_event       (trap_event),
       .fe_head_valid    (fe_head_valid),
-      .fe_head_pc       (fe_head_pc),
-      .bp_addr          (bp_addr),
-      .bp_mask          (bp_mask),
+      .fe_head_bp       (fe_head_bp),
       .dbg_step         (dbg_step),
       .dbg_cfg_ebreak   (dbg_cfg_ebreak),
       .dbg_cfg_stepie   (dbg_cfg_stepie),
@@ -623,6 +628,7 @@ module dkd_top (
       .fl_kill_all      (fl_kill_all),
       .fl_kill_young    (fl_kill_young),
       .fl_seq           (fl_seq),
+      .resv_drop        (resv_drop),
       .sb_free_cnt      (sb_free_cnt),
       .sb_empty         (sb_empty),
       .dev_wr_idle      (dev_wr_idle),
@@ -821,6 +827,16 @@ module dkd_top (
       .bus_rdata        (dbg_bus_rdata),
       .bus_err          (dbg_bus_err)
   );
+
+  // a thread start, a pc written into a halted context, a trap entry and a
+  // return drop the context's lr.w reservation
+  genvar r;
+  generate
+    for (r = 0; r < `DKD_NCTX; r = r + 1) begin : g_resv_drop
+      assign resv_drop[r] = trap_event[r] | start_thread[r] |
+          (dbg_pc_we[r] & (ctx_state[r*`DKD_CST_W+:`DKD_CST_W] == `DKD_CST_HALT));
+    end
+  endgenerate
 
   // debug words use the device paths only in cycles the load/store unit leaves them idle
   wire dbg_read_go = dbg_bus_req & ~dbg_bus_write & ~dr_valid;
