@@ -1,7 +1,9 @@
 module axi_master_chk #(
     parameter int ID_W = 4,
     parameter int DATA_W = 64,
-    parameter string NAME = "axi"
+    parameter string NAME = "axi",
+    // the slave behind carries out a size above the bus width as the bus width
+    parameter bit WIDE_SIZES = 0
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -45,7 +47,7 @@ module axi_master_chk #(
   wire in_reset = !rst_n && reset_seen;
 
   function automatic bit burst_ok(bit [31:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst);
-    int unsigned bytes = 1 << size;
+    int unsigned bytes = (WIDE_SIZES && (1 << size) > BUS_BYTES) ? BUS_BYTES : 1 << size;
     int unsigned start = (addr & 32'hFFF) / bytes * bytes;
     if (bytes > BUS_BYTES || burst == 2'b11) return 0;
     if (burst == 2'b10) return (len == 1 || len == 3 || len == 7 || len == 15) && (addr % bytes == 0);

@@ -41,7 +41,19 @@ module dkd_axi_master_chk (
     input logic         line_beat_last,
     input logic         dc_wb_valid,
     input logic         dc_wb_ready,
-    input logic         dc_wb_resp_valid
+    input logic         dc_wb_resp_valid,
+    input logic         dr_valid,
+    input logic         dr_primary,
+    input logic [  1:0] dr_ctx,
+    input logic         dr_debug,
+    input logic [  1:0] drr_ctx,
+    input logic         drr_debug,
+    input logic         dw_valid,
+    input logic [  1:0] dw_ctx,
+    input logic         dw_debug,
+    input logic [  1:0] dwr_ctx,
+    input logic         dwr_debug,
+    input logic [  1:0] dc_wb_resp_tag
 );
 
   localparam logic [2:0] IdPdev = 3'd6;
@@ -160,6 +172,79 @@ module dkd_axi_master_chk (
   a_wb_resp_source :
   assert property (@(posedge clk) disable iff (!rst_n) dc_wb_resp_valid |-> $past(b_wb));
 
+  // owners of the device ids and the primary's claim on AR, also proved in
+  // formal/axi. Each queued secondary read keeps the number of primary reads
+  // accepted before it, and must not go out before they have.
+  logic [2:0] pdev_owner[$];
+  logic [2:0] sdev_owner[$];
+  logic [2:0] dev_writer[$];
+  int unsigned sdev_behind[$];
+  int unsigned primary_taken;
+  int unsigned primary_sent;
+  int unsigned primary_passed;
+  logic [2:0] pdev_front;
+  logic [2:0] sdev_front;
+  logic [2:0] writer_front;
+  int unsigned sdev_needed;
+  wire ar_hs = m_axi_arvalid && m_axi_arready;
+
+  always_comb begin
+    pdev_front = pdev_owner.size() != 0 ? pdev_owner[0] : 3'd0;
+    sdev_front = sdev_owner.size() != 0 ? sdev_owner[0] : 3'd0;
+    writer_front = dev_writer.size() != 0 ? dev_writer[0] : 3'd0;
+    sdev_needed = sdev_behind.size() != 0 ? sdev_behind[0] : 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pdev_owner.delete();
+      sdev_owner.delete();
+      dev_writer.delete();
+      sdev_behind.delete();
+      primary_taken <= 0;
+      primary_sent <= 0;
+      primary_passed <= 0;
+    end else begin
+      if (dr_valid && dr_ready && dr_primary) begin
+        pdev_owner.push_back({dr_debug, dr_ctx});
+        primary_taken <= primary_taken + 1;
+      end
+      if (dr_valid && dr_ready && !dr_primary) begin
+        sdev_owner.push_back({dr_debug, dr_ctx});
+        sdev_behind.push_back(primary_taken);
+      end
+      if (dw_valid && dw_ready) dev_writer.push_back({dw_debug, dw_ctx});
+      if (r_pdev && pdev_owner.size() != 0) void'(pdev_owner.pop_front());
+      if (r_sdev && sdev_owner.size() != 0) void'(sdev_owner.pop_front());
+      if (b_dev && dev_writer.size() != 0) void'(dev_writer.pop_front());
+      if (ar_hs && m_axi_arid == IdSdev && sdev_behind.size() != 0) void'(sdev_behind.pop_front());
+      if (ar_hs && m_axi_arid == IdPdev) begin
+        primary_sent <= primary_sent + 1;
+        primary_passed <= 0;
+      end else if (ar_hs && primary_sent != primary_taken) begin
+        primary_passed <= primary_passed + 1;
+      end
+    end
+  end
+
+  a_pdev_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_pdev |=> drr_valid && {drr_debug, drr_ctx} == $past(pdev_front));
+  a_sdev_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_sdev |=> drr_valid && {drr_debug, drr_ctx} == $past(sdev_front));
+  a_writer_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_dev |=> dwr_valid && {dwr_debug, dwr_ctx} == $past(writer_front));
+  a_wb_resp_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_wb |=> dc_wb_resp_valid && dc_wb_resp_tag == $past(m_axi_bid[1:0]));
+  a_primary_not_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_hs && m_axi_arid == IdSdev |-> primary_sent >= sdev_needed);
+  a_primary_waits_once :
+  assert property (@(posedge clk) disable iff (!rst_n) primary_passed <= 1);
+
 endmodule
 
 bind dkd_axi_master dkd_axi_master_chk u_axi_master_chk (
@@ -193,17 +278,29 @@ bind dkd_axi_master dkd_axi_master_chk u_axi_master_chk (
     .m_axi_rlast       (m_axi_rlast),
     .m_axi_rvalid      (m_axi_rvalid),
     .m_axi_rready      (m_axi_rready),
-    .pdev_tag_out_valid(pdev_tag_out_valid),
-    .sdev_tag_out_valid(sdev_tag_out_valid),
-    .b_out_valid       (b_out_valid),
-    .r_pdev            (r_pdev),
-    .r_sdev            (r_sdev),
-    .b_dev             (b_dev),
-    .b_wb              (b_wb),
+    .pdev_tag_out_valid(u_read.pdev_tag_out_valid),
+    .sdev_tag_out_valid(u_read.sdev_tag_out_valid),
+    .b_out_valid       (u_write.b_out_valid),
+    .r_pdev            (u_read.r_pdev),
+    .r_sdev            (u_read.r_sdev),
+    .b_dev             (u_write.b_dev),
+    .b_wb              (u_write.b_wb),
     .line_beat_valid   (line_beat_valid),
     .line_beat_id      (line_beat_id),
     .line_beat_last    (line_beat_last),
     .dc_wb_valid       (dc_wb_valid),
     .dc_wb_ready       (dc_wb_ready),
-    .dc_wb_resp_valid  (dc_wb_resp_valid)
+    .dc_wb_resp_valid  (dc_wb_resp_valid),
+    .dr_valid          (dr_valid),
+    .dr_primary        (dr_primary),
+    .dr_ctx            (dr_ctx),
+    .dr_debug          (dr_debug),
+    .drr_ctx           (drr_ctx),
+    .drr_debug         (drr_debug),
+    .dw_valid          (dw_valid),
+    .dw_ctx            (dw_ctx),
+    .dw_debug          (dw_debug),
+    .dwr_ctx           (dwr_ctx),
+    .dwr_debug         (dwr_debug),
+    .dc_wb_resp_tag    (dc_wb_resp_tag)
 );

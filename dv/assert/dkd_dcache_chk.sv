@@ -22,8 +22,23 @@ module dkd_dcache_chk #(
     input logic [      CTX-1:0] sd_done,
     input logic [      CTX-1:0] sd_drop,
     input logic [      CTX-1:0] sd_valid,
+    input logic [   CTX*32-1:0] sd_addr,
+    input logic                 err_valid,
+    input logic                 err_ready,
+    input logic [$clog2(CTX)-1:0] err_ctx,
+    input logic [         31:0] err_addr,
     input logic                 lk_gnt,
-    input logic                 lk_valid
+    input logic                 lk_valid,
+    input logic                 alloc_valid,
+    input logic [          1:0] alloc_id,
+    input logic [          1:0] alloc_way,
+    input logic [          6:0] alloc_set,
+    input logic [          1:0] beat_mshr,
+    input logic [          6:0] beat_set,
+    input logic [          1:0] beat_way,
+    input logic [      WAYS-1:0] data_we,
+    input logic [   WAYS*11-1:0] data_addr,
+    input logic [          1:0] line_beat_index
 );
 
   // a dirty line is valid
@@ -52,8 +67,45 @@ module dkd_dcache_chk #(
   a_drain_once :
   assert property (@(posedge clk) disable iff (!rst_n) (sd_done & sd_drop) == '0);
 
+  // a dropped drain leaves the buffer only with its own report
+  generate
+    for (genvar c = 0; c < CTX; c++) begin : g_drop
+      a_drop_reported :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sd_drop[c] |-> err_valid && err_ready && err_ctx == c && err_addr == sd_addr[c*32+:32]);
+    end
+  endgenerate
+  a_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sd_drop));
+
   a_lookup_asked :
   assert property (@(posedge clk) disable iff (!rst_n) lk_gnt |-> lk_valid);
+
+  // a refill goes to the set and way its mshr reserved, word w of the way
+  // into RAM (way + w) mod 4, also proved in formal/dcache
+  logic [1:0] reserved_way[4];
+  logic [6:0] reserved_set[4];
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      reserved_way[alloc_id] <= alloc_way;
+      reserved_set[alloc_id] <= alloc_set;
+    end
+  end
+
+  function automatic logic fill_placed(input logic [WAYS*11-1:0] addr, input logic [6:0] set,
+                                       input logic [1:0] index, input logic [1:0] way);
+    fill_placed = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (addr[w*11+:11] != {set, index, 2'(w) - way}) fill_placed = 1'b0;
+    end
+  endfunction
+
+  a_refill_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c1_beat |-> beat_way == reserved_way[beat_mshr] && beat_set == reserved_set[beat_mshr] &&
+      data_we == '1 && fill_placed(data_addr, reserved_set[beat_mshr], line_beat_index,
+                                   reserved_way[beat_mshr]));
 
 endmodule
 
@@ -69,6 +121,7 @@ module dkd_mshr_chk #(
     input logic [MSHRS*LINEW-1:0] ms_line_reg,
     input logic [      EBS*2-1:0] eb_state_reg,
     input logic [  EBS*LINEW-1:0] eb_line_reg,
+    input logic [        EBS-1:0] eb_err_reg,
     input logic                   line_beat_valid,
     input logic [            2:0] line_beat_id,
     input logic                   dc_rd_valid,
@@ -146,13 +199,35 @@ module dkd_mshr_chk #(
   // write responses only for sent write-backs
   a_resp_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dc_wb_resp_valid |-> eb_state_reg[dc_wb_resp_tag*2+:2] == EbResp);
+      dc_wb_resp_valid |-> eb_state_reg[dc_wb_resp_tag*2+:2] == EbResp && !eb_err_reg[dc_wb_resp_tag]);
+
+  // an error waits for its report only after an error response
+  a_err_from_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eb_err_reg & ~$past(eb_err_reg)) != '0 |-> $past(dc_wb_resp_valid));
 
   // every mshr taken
   function automatic bit all_busy(input logic [MSHRS*3-1:0] state);
     for (int m = 0; m < MSHRS; m++) if (state[m*3+:3] == MsFree) return 1'b0;
     return 1'b1;
   endfunction
+
+  // one write-back per line in the eviction buffer, also proved in
+  // formal/dcache
+  function automatic logic eb_twice(input logic [EBS*2-1:0] state, input logic [EBS*LINEW-1:0] line);
+    eb_twice = 1'b0;
+    for (int a = 0; a < EBS; a++) begin
+      for (int b = a + 1; b < EBS; b++) begin
+        if (state[a*2+:2] != EbFree && state[b*2+:2] != EbFree &&
+            line[a*LINEW+:LINEW] == line[b*LINEW+:LINEW]) begin
+          eb_twice = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  a_one_writeback_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !eb_twice(eb_state_reg, eb_line_reg));
 
   c_mshr_full :
   cover property (@(posedge clk) disable iff (!rst_n) all_busy(ms_state_reg));
@@ -183,8 +258,23 @@ bind dkd_dcache dkd_dcache_chk #(
     .sd_done        (sd_done),
     .sd_drop        (sd_drop),
     .sd_valid       (sd_valid),
+    .sd_addr        (sd_addr),
+    .err_valid      (err_valid),
+    .err_ready      (err_ready),
+    .err_ctx        (err_ctx),
+    .err_addr       (err_addr),
     .lk_gnt         (lk_gnt),
-    .lk_valid       (lk_valid)
+    .lk_valid       (lk_valid),
+    .alloc_valid    (alloc_valid),
+    .alloc_id       (alloc_id),
+    .alloc_way      (alloc_way),
+    .alloc_set      (c2_set),
+    .beat_mshr      (u_c1.beat_mshr),
+    .beat_set       (beat_set),
+    .beat_way       (beat_way),
+    .data_we        (u_c1.data_we),
+    .data_addr      (u_c1.data_addr),
+    .line_beat_index(line_beat_index)
 );
 
 bind dkd_mshr dkd_mshr_chk #(
@@ -199,6 +289,7 @@ bind dkd_mshr dkd_mshr_chk #(
     .ms_line_reg     (ms_line_reg),
     .eb_state_reg    (eb_state_reg),
     .eb_line_reg     (eb_line_reg),
+    .eb_err_reg      (eb_err_reg),
     .line_beat_valid (line_beat_valid),
     .line_beat_id    (line_beat_id),
     .dc_rd_valid     (dc_rd_valid),

@@ -2,12 +2,16 @@
 
 module dkd_fetch_chk #(
     parameter int C = `DKD_NCTX,
+    parameter int NBP = `DKD_DBG_NBP,
     parameter int COUNT_W = 3
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [         C-1:0] fe_head_valid,
     input logic [      C*32-1:0] fe_head_pc,
+    input logic [         C-1:0] fe_head_bp,
+    input logic [  NBP*28-1:0] bp_addr,
+    input logic [   NBP*C-1:0] bp_mask,
     input logic [         C-1:0] mg_head_pop,
     input logic [         C-1:0] fe_redirect_valid,
     input logic [`DKD_CTX_W-1:0] primary_ctx,
@@ -38,6 +42,14 @@ module dkd_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(p_pb_push && s_pb_push && p_pb_ctx == s_pb_ctx));
 
+  // a head carries the compare with the breakpoints of the cycle before
+  function automatic logic bp_match(int ctx_index, logic [31:0] pc, logic [NBP*28-1:0] addr,
+                                    logic [NBP*C-1:0] mask);
+    for (int point = 0; point < NBP; point++)
+      if (mask[point*C+ctx_index] && addr[point*28+:28] == pc[31:4]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // per-context buffer credit
   genvar ctx;
   generate
@@ -57,6 +69,11 @@ module dkd_fetch_chk #(
           fe_head_valid[ctx] && fe_head_pc[ctx*32+:32] == $past(
           fe_head_pc[ctx*32+:32]
       ));
+      a_head_bp :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_head_valid[ctx] |-> fe_head_bp[ctx] == bp_match(
+          ctx, fe_head_pc[ctx*32+:32], $past(bp_addr), $past(bp_mask)
+      ));
       a_head_aligned :
       assert property (@(posedge clk) disable iff (!rst_n)
           fe_head_valid[ctx] |-> fe_head_pc[ctx*32+:4] == 4'd0);
@@ -70,6 +87,9 @@ bind dkd_fetch dkd_fetch_chk u_fetch_chk (
     .rst_n            (rst_n),
     .fe_head_valid    (fe_head_valid),
     .fe_head_pc       (fe_head_pc),
+    .fe_head_bp       (fe_head_bp),
+    .bp_addr          (bp_addr),
+    .bp_mask          (bp_mask),
     .mg_head_pop      (mg_head_pop),
     .fe_redirect_valid(fe_redirect_valid),
     .primary_ctx      (primary_ctx),

@@ -15,7 +15,9 @@ module dkd_lsu_chk #(
     input logic             sr_write,
     input logic [CTX_W-1:0] sr_owner,
     input logic [  CTX-1:0] sb_pop,
-    input logic [  CTX-1:0] head_valid
+    input logic [  CTX-1:0] head_valid,
+    input logic             ex1_in_tcm,
+    input logic             ex1_sum_in_tcm
 );
 
   // ex2 answers at most one way, and only for a valid operation
@@ -38,6 +40,10 @@ module dkd_lsu_chk #(
   a_pop_committed :
   assert property (@(posedge clk) disable iff (!rst_n) (sb_pop & ~head_valid) == '0);
 
+  // the d-tcm decode from the operands agrees with the sum
+  a_tcm_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) ex1_in_tcm == ex1_sum_in_tcm);
+
 endmodule
 
 bind dkd_lsu dkd_lsu_chk #(
@@ -57,5 +63,7 @@ bind dkd_lsu dkd_lsu_chk #(
     .sr_write(sr_write),
     .sr_owner(u_io.sr_owner_reg),
     .sb_pop(sb_pop),
-    .head_valid(head_valid)
+    .head_valid(head_valid),
+    .ex1_in_tcm(u_ex.ex1_in_tcm),
+    .ex1_sum_in_tcm(u_ex.ex1_region == RegionTcm)
 );

@@ -35,7 +35,9 @@ module dkd_sched_chk #(
     input logic               step_create,
     input logic               create_made,
     input logic               step_exit,
-    input logic [   NCTX-1:0] joiner_done
+    input logic [   NCTX-1:0] joiner_done,
+    input logic [        7:0] step_tid,
+    input logic [ NCTX*8-1:0] join_tid
 );
 
   localparam logic [2:0] StFree = 3'd0;
@@ -154,6 +156,35 @@ module dkd_sched_chk #(
         loc_sched[c] |-> ctx_state[c*3+:3] == StJoin && rq_count != 0);
   end
 
+  // thread lifetime and joins, also proved in formal/sched
+  function automatic int held_count(input logic [NCTX*8-1:0] ctx_ids, input logic [DEPTH-1:0] valid);
+    held_count = $countones(valid);
+    for (int c = 0; c < NCTX; c++) if (ctx_ids[c*8+:8] != 8'd0) held_count++;
+  endfunction
+
+  a_create_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      create_made |=> tid_held($past(next_tid_reg), ctx_tid, rq_valid, rq_tid));
+  a_thread_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> held_count(ctx_tid, rq_valid) == $past(held_count(ctx_tid, rq_valid)) +
+      int'($past(create_made)) - int'($past(step_exit && step_tid != 8'd0)));
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_join
+    a_join_target_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_state[c*3+:3] == StJoin |-> tid_held(join_tid[c*8+:8], ctx_tid, rq_valid, rq_tid));
+    a_join_woken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_exit && step_tid != 8'd0 && ctx_state[c*3+:3] == StJoin && join_tid[c*8+:8] == step_tid &&
+        !halt_done[c] && !wake[c] |-> joiner_done[c] ##1 (thr_done[c] && ctx_state[c*3+:3] == StRun));
+    a_join_by_exit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        joiner_done[c] |-> step_exit && join_tid[c*8+:8] == step_tid);
+    a_done_once :
+    assert property (@(posedge clk) disable iff (!rst_n) thr_done[c] |=> !thr_done[c]);
+  end
+
   // cover points of the test plan
   c_exit_joiner_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) step_exit && joiner_done != '0 && rq_full);
@@ -199,5 +230,69 @@ bind dkd_sched dkd_sched_chk #(
     .step_create(step_create),
     .create_made(create_made),
     .step_exit(step_exit),
-    .joiner_done(joiner_done)
+    .joiner_done(joiner_done),
+    .step_tid(step_tid),
+    .join_tid({join_tid_reg[3], join_tid_reg[2], join_tid_reg[1], join_tid_reg[0]})
+);
+
+// ready queue order against the pushes, also proved in formal/sched
+module dkd_sched_rq_chk #(
+    parameter int DEPTH = 16
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [DEPTH-1:0] push_hot,
+    input logic [      3:0] push_prio,
+    input logic [DEPTH-1:0] pop_hot,
+    input logic [DEPTH-1:0] valid_reg,
+    input logic [DEPTH-1:0] head_hot,
+    input logic [      3:0] head_prio
+);
+
+  logic [3:0] prio_seen[DEPTH];
+  logic [DEPTH-1:0] pushed_before[DEPTH];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (push_hot[e]) begin
+        prio_seen[e] <= push_prio;
+        for (int o = 0; o < DEPTH; o++) begin
+          pushed_before[o][e] <= valid_reg[o] && !pop_hot[o];
+          pushed_before[e][o] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic head_beaten(input logic [DEPTH-1:0] valid, input logic [DEPTH-1:0] hot);
+    head_beaten = 1'b0;
+    for (int h = 0; h < DEPTH; h++) begin
+      if (hot[h]) begin
+        for (int o = 0; o < DEPTH; o++) begin
+          if (o != h && valid[o] && (prio_seen[o] > prio_seen[h] ||
+                                     (prio_seen[o] == prio_seen[h] && pushed_before[o][h]))) begin
+            head_beaten = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  a_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg != '0 |-> !head_beaten(valid_reg, head_hot) && head_prio == prio_seen[$clog2(head_hot)]);
+
+endmodule
+
+bind dkd_sched_rq dkd_sched_rq_chk #(
+    .DEPTH(Depth)
+) u_sched_rq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_hot(push_hot),
+    .push_prio(push_prio),
+    .pop_hot(pop_hot),
+    .valid_reg(valid_reg),
+    .head_hot(head_hot),
+    .head_prio(head_prio)
 );

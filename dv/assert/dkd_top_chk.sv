@@ -181,7 +181,8 @@ module dkd_top_chk (
   axi_master_chk #(
       .ID_W(4),
       .DATA_W(64),
-      .NAME("s_axi dma")
+      .NAME("s_axi dma"),
+      .WIDE_SIZES(1'b1)
   ) u_s_axi_master (
       .clk(clk),
       .rst_n(rst_n),
@@ -365,8 +366,9 @@ module dkd_top_chk (
     return 0;
   endfunction
 
+  // a size above the 64-bit bus is carried out as size 3
   function automatic int expected_resp(bit [31:0] addr, bit [7:0] len, bit [2:0] size);
-    bit [31:0] last = addr + (int'(len) + 1) * (1 << size) - 1;
+    bit [31:0] last = addr + (int'(len) + 1) * (1 << ((size > 3'd3) ? 3'd3 : size)) - 1;
     if (tcm_of(addr) != 0 && tcm_of(addr) == tcm_of(last)) return 0;
     if (tcm_of(addr) == 0 && tcm_of(last) == 0) return 3;
     return -1;

@@ -105,11 +105,18 @@ module dkd_axi_mem #(
   logic arready_random;
   logic ar_blocked;
 
+  // one read id answered at a fixed latency ahead of the others, with the read
+  // address channel always ready, so that its reads take the same cycles
+  // whatever the other ids do
+  int steady_id = -1;
+  int steady_latency = 0;
+
   // contents and testbench devices
   bit [7:0] mem[bit [31:0]];
   bit [31:0] err_lo[$];
   bit [31:0] err_hi[$];
   bit [1:0] err_resp[$];
+  bit [1:0] err_dirs[$];
   bit [31:0] fifo[$];
   bit [31:0] record_log[$];
 
@@ -159,10 +166,17 @@ module dkd_axi_mem #(
     ar_stall_cycles = cycles;
   endfunction
 
-  function automatic void add_error(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
+  // dirs bit 0 for reads, bit 1 for writes
+  function automatic void add_error(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp, bit [1:0] dirs = 2'b11);
     err_lo.push_back(lo);
     err_hi.push_back(hi);
     err_resp.push_back(resp);
+    err_dirs.push_back(dirs);
+  endfunction
+
+  function automatic void steady_reads(int id, int cycles);
+    steady_id = id;
+    steady_latency = cycles;
   endfunction
 
   function automatic void clear_memory();
@@ -186,8 +200,8 @@ module dkd_axi_mem #(
     return latency_min + int'(next_random(rng) % (latency_max - latency_min + 1));
   endfunction
 
-  function automatic bit [1:0] error_of(bit [31:0] addr);
-    foreach (err_lo[i]) if (addr >= err_lo[i] && addr <= err_hi[i]) return err_resp[i];
+  function automatic bit [1:0] error_of(bit [31:0] addr, bit write);
+    foreach (err_lo[i]) if (err_dirs[i][write] && addr >= err_lo[i] && addr <= err_hi[i]) return err_resp[i];
     return RESP_OKAY;
   endfunction
 
@@ -253,12 +267,12 @@ module dkd_axi_mem #(
     bit [15:0] lanes;
     bit [31:0] value;
     int word_lane;
-    longint ready_at = now + latency();
+    longint ready_at = (int'(request.id) == steady_id) ? now + steady_latency : now + latency();
     for (int n = 0; n <= int'(request.len); n++) begin
       addr = beat_addr(request.addr, request.len, request.size, request.burst, n);
       lanes = beat_lanes(addr, request.size, BUS_BYTES);
       beat = '0;
-      beat.resp = error_of(addr);
+      beat.resp = error_of(addr, 1'b0);
       if (beat.resp == RESP_OKAY && is_register(addr) && request.size <= 2) begin
         value = register_read(addr);
         word_lane = int'(addr) & ~3 & (BUS_BYTES - 1);
@@ -299,7 +313,7 @@ module dkd_axi_mem #(
     longint hold = 0;
     for (int n = 0; n <= int'(request.len); n++) begin
       addr = beat_addr(request.addr, request.len, request.size, request.burst, n);
-      if (error_of(addr) != RESP_OKAY) resp = error_of(addr);
+      if (error_of(addr, 1'b1) != RESP_OKAY) resp = error_of(addr, 1'b1);
       if (b_hold_cycles != 0 && {addr[31:2], 2'b00} == b_hold_addr) hold = b_hold_cycles;
     end
     for (int n = 0; n <= int'(request.len); n++) begin
@@ -369,6 +383,7 @@ module dkd_axi_mem #(
 
   function automatic int pick_id_r();
     int candidates[$];
+    if (steady_id >= 0 && r_queue[steady_id].size() != 0 && r_queue[steady_id][0].ready_at <= now) return steady_id;
     for (int i = 0; i < NID; i++)
       if (r_queue[i].size() != 0 && r_queue[i][0].ready_at <= now) candidates.push_back(i);
     if (candidates.size() == 0) return -1;
@@ -497,7 +512,7 @@ module dkd_axi_mem #(
       if (!(rvalid && !rready)) begin
         if (read_owner < 0 || interleave) read_owner = pick_id_r();
         if (read_owner >= 0 && r_queue[read_owner].size() != 0 && r_queue[read_owner][0].ready_at <= now &&
-            chance(valid_pct)) begin
+            (read_owner == steady_id || chance(valid_pct))) begin
           rvalid <= 1'b1;
           rid <= ID_W'(read_owner);
           rdata <= r_queue[read_owner][0].data;
@@ -511,7 +526,7 @@ module dkd_axi_mem #(
 
       awready <= chance(ready_pct);
       wready <= chance(ready_pct);
-      arready_random <= chance(ready_pct);
+      arready_random <= chance(ready_pct) || steady_id >= 0;
     end
     end_valid <= end_pulse;
     if (end_pulse) end_code <= end_value;

@@ -398,6 +398,10 @@ module dkd_bfm_selftest;
     bit [2:0] seen_ids[$];
     bit [31:0] seen_values[$];
     int last_value[8];
+    int train_differs;
+    int train_high;
+    longint steady_cycles[$];
+    int stale;
 
     u_mem.configure(7, 60, 70, 1, 20, 0);
     u_master.configure(3, 30, 70);
@@ -549,6 +553,88 @@ module dkd_bfm_selftest;
     expect_true("scheduled drop at cycle 12", irq_src[3] == 1'b0);
     repeat (3) settle();
     expect_true("scheduled source 40", irq_src[40] == 1'b1);
+
+    // a pulse train and the same pulses listed in a schedule, on two sources
+    fd = $fopen("bfm_selftest_train.txt", "w");
+    for (int k = 0; k < 6; k++) $fwrite(fd, "%0d 12 1\n%0d 12 0\n", 20 + 9 * k, 22 + 9 * k);
+    $fclose(fd);
+    tick();
+    rst_n <= 1'b0;
+    repeat (3) tick();
+    u_irq.load("bfm_selftest_train.txt");
+    u_irq.add_train(13, 20, 9, 2, 6);
+    tick();
+    rst_n <= 1'b1;
+    train_differs = 0;
+    train_high = 0;
+    repeat (120) begin
+      settle();
+      if (irq_src[12] != irq_src[13]) train_differs++;
+      if (irq_src[13]) train_high++;
+    end
+    expect_true($sformatf("train follows its schedule: %0d cycles differ, %0d high", train_differs, train_high),
+                train_differs == 0 && train_high == 12);
+
+    // read and write error windows apart
+    u_mem.configure(9, 100, 100, 1, 1, 0);
+    u_mem.add_error(32'h4004_0000, 32'h4004_00FF, RESP_SLVERR, 2'b01);
+    u_mem.add_error(32'h4004_0100, 32'h4004_01FF, RESP_SLVERR, 2'b10);
+    single_write(32'h4004_0010, 32'h1234_5678, resp);
+    expect_true("write into a read error window okay", resp == RESP_OKAY);
+    single_read(32'h4004_0010, value, resp);
+    expect_true("read of a read error window slverr", resp == RESP_SLVERR);
+    single_write(32'h4004_0110, 32'h1234_5678, resp);
+    expect_true("write into a write error window slverr", resp == RESP_SLVERR);
+    single_read(32'h4004_0110, value, resp);
+    expect_true("read of a write error window okay and unwritten", resp == RESP_OKAY && value == 32'h0);
+
+    // a steady read id takes the same cycles whatever the others do
+    u_mem.configure(15, 40, 50, 1, 30, 0);
+    u_master.configure(5, 0, 100);
+    u_mem.steady_reads(5, 17);
+    steady_cycles.delete();
+    for (int i = 0; i < 6; i++) begin
+      bit [127:0] data[$];
+      bit [1:0] resps[$];
+      bit ok;
+      repeat ($urandom_range(0, 5)) tick();
+      start = cycle;
+      u_master.read_burst(3'd5, 32'h4000_0040, 8'd3, 3'd4, BURST_INCR, data, resps, ok);
+      steady_cycles.push_back(cycle - start);
+    end
+    expect_true($sformatf("steady read id answered in %0d to %0d cycles", steady_cycles.min(), steady_cycles.max()),
+                steady_cycles.min() == steady_cycles.max() && steady_cycles[0] >= 17);
+    u_mem.steady_reads(-1, 0);
+    u_master.configure(3, 30, 70);
+
+    // reset with reads and a write response outstanding, after which none of them is answered
+    u_mem.configure(17, 100, 100, 30, 40, 60);
+    multi_on = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      multi_arvalid <= 1'b1;
+      multi_arid <= 3'(i);
+      multi_araddr <= 32'h4000_0000 + 32'h100 * i;
+      do settle(); while (!arready);
+      tick();
+    end
+    multi_arvalid <= 1'b0;
+    multi_on = 1'b0;
+    fork
+      single_write(32'h4000_3000, 32'h7, resp);
+      begin
+        repeat (12) tick();
+        rst_n <= 1'b0;
+      end
+    join
+    repeat (3) tick();
+    rst_n <= 1'b1;
+    stale = 0;
+    repeat (100) begin
+      settle();
+      if (rvalid || bvalid) stale++;
+    end
+    expect_true($sformatf("no response of a transfer from before reset: %0d cycles with one", stale), stale == 0);
+    expect_true("write cut by reset left memory alone", u_mem.mem_byte(32'h4000_3000) == 8'h00);
 
     // reset in the middle of bursts, then an access in the first cycle after it
     u_mem.configure(13, 50, 50, 4, 20, 0);

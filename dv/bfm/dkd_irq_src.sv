@@ -12,12 +12,41 @@ module dkd_irq_src (
     bit level;
   } change_t;
 
+  // a regular pulse train, expanded one change at a time as the cycles pass
+  typedef struct {
+    int source;
+    longint next;
+    longint period;
+    longint width;
+    longint left;
+    bit high;
+  } train_t;
+
   change_t schedule[$];
   change_t requests[$];
+  train_t trains[$];
   longint cycle = 0;
   int errors = 0;
 
   initial irq_src = 64'h0;
+
+  // +irq_train=source,first,period,width,count
+  initial begin
+    string text;
+    int source;
+    longint first;
+    longint period;
+    longint width;
+    longint count;
+    if ($value$plusargs("irq_train=%s", text)) begin
+      if ($sscanf(text, "%d,%d,%d,%d,%d", source, first, period, width, count) == 5)
+        add_train(source, first, period, width, count);
+      else begin
+        $display("ERROR +irq_train=%s, expected source,first,period,width,count", text);
+        errors++;
+      end
+    end
+  end
 
   // lines of three decimal numbers: cycle source level
   function automatic void load(string path);
@@ -51,6 +80,24 @@ module dkd_irq_src (
     $fclose(fd);
   endfunction
 
+  // count pulses of width cycles on one source, rising at first, first + period and so on
+  function automatic void add_train(int source, longint first, longint period, longint width, longint count);
+    train_t train;
+    if (source < 0 || source > 63 || first < 0 || width < 1 || period <= width || count < 1) begin
+      $display("ERROR interrupt train on source %0d: first %0d, period %0d, width %0d, count %0d", source, first,
+               period, width, count);
+      errors++;
+      return;
+    end
+    train.source = source;
+    train.next = first;
+    train.period = period;
+    train.width = width;
+    train.left = count;
+    train.high = 0;
+    trains.push_back(train);
+  endfunction
+
   // cycle 0 is the first cycle with rst_n high
   always @(posedge clk) begin
     bit [63:0] next;
@@ -60,6 +107,16 @@ module dkd_irq_src (
     while (schedule.size() != 0 && schedule[0].cycle <= cycle) begin
       next[schedule[0].source] = schedule[0].level;
       void'(schedule.pop_front());
+    end
+    foreach (trains[i]) begin
+      while (trains[i].left > 0 && trains[i].next <= cycle) begin
+        next[trains[i].source] = !trains[i].high;
+        if (trains[i].high) begin
+          trains[i].next += trains[i].period - trains[i].width;
+          trains[i].left--;
+        end else trains[i].next += trains[i].width;
+        trains[i].high = !trains[i].high;
+      end
     end
     while (requests.size() != 0) begin
       next[requests[0].source] = requests[0].level;

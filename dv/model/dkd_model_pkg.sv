@@ -75,8 +75,9 @@ package dkd_model_pkg;
   localparam int HALT_WATCH = 4;
   localparam int HALT_EBREAK = 5;
 
-  // a halt request may still see the packets already in the pipeline commit
-  localparam int HALT_DRAIN_PACKETS = 6;
+  // a halt reaches the trap logic two cycles after it is written, and packets
+  // that commit up to then retire
+  localparam int HALT_REACH = 2;
 
   localparam bit [31:0] MSTATUS_MASK = 32'h0000_1888;
   localparam bit [31:0] MIE_MASK = 32'h0003_0800;
@@ -103,6 +104,12 @@ package dkd_model_pkg;
 
   // a level source counts as pending at entry if it was high this recently
   localparam int IRQ_LEVEL_WINDOW = 32;
+
+  // cycles from the first cycle in which the scheduler condition holds for a
+  // joiner to its interrupt entry, and how long an apb halt, resume or
+  // primary write leaves that timing open
+  localparam int SCHED_IRQ_DELAY = 2;
+  localparam int SCHED_BLUR = 64;
 
   // a load of one context may or may not see another context's d-tcm or
   // d-cache write made this many cycles or fewer before the load retired,
@@ -162,6 +169,7 @@ package dkd_model_pkg;
     bit [31:0] lo;
     bit [31:0] hi;
     bit [1:0] resp;
+    bit [1:0] dirs;
   } err_window_t;
 
   typedef struct packed {
@@ -371,13 +379,12 @@ package dkd_model_pkg;
     bit [1:0] primary;
 
     // memory protection
-    bit mpu_present = 0;
     bit [31:0] mpuaddr[NCTX][MPU_REGIONS];
     bit [31:0] mpucfg[NCTX][MPU_REGIONS];
     longint mpu_faults[NCTX];
+    longint mpu_faults_buffered[NCTX];
 
     // cacheable data, zero where never written, as the bus memory model behind it
-    bit dcache_present = 0;
     bit [31:0] cmem[bit [29:0]];
 
     // debug
@@ -389,7 +396,11 @@ package dkd_model_pkg;
     bit [31:0] wp_ctrl[2];
     bit [31:0] dbg_mem_addr;
     bit halt_request[NCTX];
-    int halt_drained[NCTX];
+    int halt_late[NCTX];
+    longint halt_at[NCTX];
+    bit halt_by_store[NCTX];
+    longint apb_halt_cycle[NCTX];
+    bit sys_store_commit;
     bit stepping[NCTX];
     int step_events[NCTX];
     int bp_skip[NCTX];
@@ -409,6 +420,7 @@ package dkd_model_pkg;
     bit [3:0] thresh[NCTX];
     bit [3:0] buserr;
     bit [31:0] buserr_addr;
+    bit [33:0] buserr_log[$];
     bit cnt_enable;
 
     // interrupt source history for the entry legality check
@@ -432,6 +444,18 @@ package dkd_model_pkg;
     bit [7:0] join_target[NCTX];
     thread_t ready[$];
     longint sched_cond_cycle;
+    bit join_seen[NCTX];
+    longint wfi_from[NCTX];
+    bit [1:0] primary_before;
+    longint primary_from;
+    longint sched_final;
+    longint sched_first[NCTX];
+    longint sched_due[NCTX];
+    bit sched_unsure[NCTX];
+    longint sched_blur_until;
+    longint scheds_timed;
+    longint halts_timed;
+    string late_err;
     longint creates;
     longint exits;
     longint joins_slept;
@@ -505,6 +529,7 @@ package dkd_model_pkg;
       foreach (intc_cfg[n]) intc_cfg[n] = 0;
       buserr = 0;
       buserr_addr = 0;
+      buserr_log.delete();
       cnt_enable = 1;
       irq_prev = 0;
       foreach (irq_edges[n]) irq_edges[n] = 0;
@@ -514,6 +539,21 @@ package dkd_model_pkg;
       ready.delete();
       last_tid = 1;
       sched_cond_cycle = -1000;
+      foreach (join_seen[c]) begin
+        join_seen[c] = 0;
+        wfi_from[c] = 0;
+        sched_first[c] = -1;
+        sched_due[c] = -1;
+        sched_unsure[c] = 0;
+      end
+      primary_before = 0;
+      primary_from = 0;
+      sched_final = -1;
+      sched_blur_until = 0;
+      scheds_timed = 0;
+      halts_timed = 0;
+      late_err = "";
+      sys_store_commit = 0;
       creates = 0;
       exits = 0;
       joins_slept = 0;
@@ -551,14 +591,16 @@ package dkd_model_pkg;
       bit [31:0] line = {addr[31:6], 6'd0};
       if (addr < ITCM_BASE + ITCM_SIZE) return 1;
       if (addr < CACHE_BASE) return 0;
-      foreach (err_windows[i]) if (err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 0;
+      foreach (err_windows[i])
+        if (err_windows[i].dirs[0] && err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 0;
       return 1;
     endfunction
 
     // a d-cache refill of the line fails when an error window touches it
     function bit cache_line_err(bit [31:0] addr);
       bit [31:0] line = {addr[31:6], 6'd0};
-      foreach (err_windows[i]) if (err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 1;
+      foreach (err_windows[i])
+        if (err_windows[i].dirs[0] && err_windows[i].lo <= line + 63 && err_windows[i].hi >= line) return 1;
       return 0;
     endfunction
 
@@ -616,6 +658,9 @@ package dkd_model_pkg;
       store_entry_t e;
       if (sb[c].size() == 0) return $sformatf("context %0d drained a store while the model holds none committed", c);
       e = sb[c].pop_front();
+      if (region_of(e.addr) == REGION_SYS && e.addr[15:10] == 6'b001000 && e.addr[7:0] == 8'h00 && e.strb[0] &&
+          e.lanes[0] && halt_request[e.addr[9:8]] && halt_by_store[e.addr[9:8]] && halt_at[e.addr[9:8]] < 0)
+        halt_at[e.addr[9:8]] = cycle;
       if (e.shared) shared_store(c, e.addr, e.strb, e.lanes, cycle);
       return "";
     endfunction
@@ -665,22 +710,34 @@ package dkd_model_pkg;
       return load_extend(views[0], addr[1:0], f3);
     endfunction
 
-    function void add_err_window(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
+    // dirs bit 0 for reads, bit 1 for writes
+    function void add_err_window(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp, bit [1:0] dirs = 2'b11);
       err_window_t w;
       w.lo = lo;
       w.hi = hi;
       w.resp = resp;
+      w.dirs = dirs;
       err_windows.push_back(w);
     endfunction
 
-    function bit [1:0] dev_resp(bit [31:0] addr);
-      foreach (err_windows[i]) if (addr >= err_windows[i].lo && addr <= err_windows[i].hi) return err_windows[i].resp;
+    function bit [1:0] dev_resp(bit [31:0] addr, bit write = 0);
+      foreach (err_windows[i])
+        if (err_windows[i].dirs[write] && addr >= err_windows[i].lo && addr <= err_windows[i].hi)
+          return err_windows[i].resp;
       return 2'b00;
+    endfunction
+
+    // a d-cache write-back answered with an error, charged to context c
+    function void writeback_error(int c, bit [31:0] addr);
+      buserr[c] = 1;
+      buserr_addr = {addr[31:6], 6'd0};
+      buserr_log.push_back({2'(c), addr[31:6], 6'd0});
     endfunction
 
     // debug and host side effects
     function void set_pc(int c, bit [31:0] value);
       pc[c] = {value[31:4], 4'h0};
+      resv_valid[c] = 0;
     endfunction
 
     function void halt(int c);
@@ -697,7 +754,12 @@ package dkd_model_pkg;
       bit [15:0] w = {offset[15:2], 2'b00};
       bit [31:0] v;
       if (w == 16'h0004) begin
-        if (strb[0]) primary = data[1:0];
+        if (strb[0]) begin
+          sched_blur(0);
+          primary_before = primary;
+          primary_from = now;
+          primary = data[1:0];
+        end
       end else if (w == 16'h0008) begin
         if (strb[0]) buserr = buserr & ~data[3:0];
       end else if (w == 16'h0100) begin
@@ -769,6 +831,7 @@ package dkd_model_pkg;
       end
       irq_prev = src;
       if (sched_condition()) sched_cond_cycle = cycle;
+      sched_advance(cycle);
     endfunction
 
     // csr access rules
@@ -838,7 +901,11 @@ package dkd_model_pkg;
         CSR_MINSTRET: minstret[c][31:0] = v;
         CSR_MINSTRETH: minstret[c][63:32] = v;
         CSR_PRIO: prio[c] = v[3:0];
-        CSR_PRIMARY: primary = v[1:0];
+        CSR_PRIMARY: begin
+          primary_before = primary;
+          primary_from = now + 1;
+          primary = v[1:0];
+        end
         CSR_LEVEL: begin
           level[c] = v[7:0];
           level_known[c] = 1;
@@ -1023,6 +1090,7 @@ package dkd_model_pkg;
       mstatus[c][3] = 0;
       mstatus[c][12:11] = priv[c];
       priv[c] = PRIV_M;
+      resv_valid[c] = 0;
       pc[c] = {mtvec[c][31:4], 4'h0};
       r.next_pc = pc[c];
       traps[c]++;
@@ -1076,6 +1144,11 @@ package dkd_model_pkg;
 
       err = "";
       r = '0;
+      sched_advance(now);
+      if (late_err != "") begin
+        err = late_err;
+        late_err = "";
+      end
       for (int n = 0; n < 4096 && packet_empty(c); n++) begin
         pc[c] += 16;
         empty_skipped++;
@@ -1083,9 +1156,9 @@ package dkd_model_pkg;
       p = pc[c];
       r.pc = p;
 
-      if (state[c] == ST_FREE) err = $sformatf("context %0d retired a packet while free", c);
+      if (state[c] == ST_FREE) err = {err, $sformatf("context %0d retired a packet while free", c)};
       if (state[c] == ST_JOIN)
-        err = $sformatf("context %0d retired a packet while asleep in a join on thread %0d", c, join_target[c]);
+        err = {err, $sformatf("context %0d retired a packet while asleep in a join on thread %0d", c, join_target[c])};
       err = {err, debug_retire(c, p)};
 
       // fetch
@@ -1225,7 +1298,7 @@ package dkd_model_pkg;
                   end
                 end
                 REGION_CACHE: begin
-                  if (dcache_present && !cache_line_err(addr))
+                  if (!cache_line_err(addr))
                     value[3] = shared_load(c, obs, op3[11:7], addr, f3, err);
                   else begin
                     trap3 = 1;
@@ -1268,7 +1341,7 @@ package dkd_model_pkg;
               trap3 = 1;
               cause3 = EXC_STORE_FAULT;
               tval3 = addr;
-            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE || (reg_kind == REGION_CACHE && !dcache_present)) begin
+            end else if (reg_kind == REGION_ITCM || reg_kind == REGION_NONE) begin
               trap3 = 1;
               cause3 = EXC_STORE_FAULT;
               tval3 = addr;
@@ -1429,12 +1502,17 @@ package dkd_model_pkg;
         mstatus[c][7] = 1;
         mstatus[c][12:11] = PRIV_U;
         level[c][3:0] = level[c][7:4];
+        resv_valid[c] = 0;
       end
-      if (do_wfi) state[c] = ST_WFI;
+      if (do_wfi) begin
+        state[c] = ST_WFI;
+        wfi_from[c] = now + 1;
+      end
 
       pc[c] = npc;
       r.next_pc = npc;
       retired[c]++;
+
 
       // where an exiting context goes next is the scheduler's business
       if (do_exit) begin
@@ -1504,6 +1582,7 @@ package dkd_model_pkg;
       mstatus[c] = 0;
       level[c] = 0;
       level_known[c] = 1;
+      resv_valid[c] = 0;
       settle(c);
     endfunction
 
@@ -1540,7 +1619,11 @@ package dkd_model_pkg;
       tid[c] = 0;
       tid_known[c] = 1;
       if (known)
-        for (int o = 0; o < NCTX; o++) if (state[o] == ST_JOIN && join_target[o] == gone) state[o] = ST_RUN;
+        for (int o = 0; o < NCTX; o++)
+          if (state[o] == ST_JOIN && join_target[o] == gone) begin
+            state[o] = ST_RUN;
+            join_seen[o] = 0;
+          end
       foreach (ready[i]) if (head < 0 || ready[i].prio > ready[head].prio) head = i;
       if (head >= 0) begin
         t = ready[head];
@@ -1592,6 +1675,66 @@ package dkd_model_pkg;
       return 1;
     endfunction
 
+    // the scheduler local interrupt as the design state of cycle k gives it to
+    // context c. A join sleeps when the design reports it, a wfi from the
+    // cycle after its commit and a primary written by a csr from the next cycle
+    function int visible_state(int o, longint k);
+      if (state[o] == ST_JOIN && !join_seen[o]) return ST_RUN;
+      if (state[o] == ST_WFI && k < wfi_from[o]) return ST_RUN;
+      return state[o];
+    endfunction
+
+    function bit sched_qualifies(int c, longint k);
+      int named = int'((k < primary_from) ? primary_before : primary);
+      int seen;
+      if (ready.size() == 0) return 0;
+      if (state[c] != ST_JOIN || !join_seen[c] || !queued(join_target[c])) return 0;
+      for (int o = 0; o < NCTX; o++) begin
+        seen = visible_state(o, k);
+        if (seen == ST_FREE || (seen == ST_RUN && o != named)) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit sched_enabled(int c);
+      return mie[c][16] && (mstatus[c][3] || priv[c] == PRIV_U);
+    endfunction
+
+    // halts, resumes and primary writes over apb change the condition in a
+    // cycle the model does not see, so entries near them are not timed
+    function void sched_blur(int c);
+      if (sched_blur_until < now + SCHED_BLUR) sched_blur_until = now + SCHED_BLUR;
+    endfunction
+
+    function bit debug_active();
+      for (int o = 0; o < NCTX; o++) if (halt_request[o] || halt_unseen[o] || stepping[o]) return 1;
+      return now < sched_blur_until;
+    endfunction
+
+    // settle the history of every cycle before upto with the state as it is now
+    function void sched_advance(longint upto);
+      if (sched_final < 0) sched_final = upto;
+      for (longint k = sched_final; k < upto; k++)
+        for (int c = 0; c < NCTX; c++) begin
+          if (k == sched_due[c] + 1 && !sched_unsure[c] && state[c] == ST_JOIN && sched_enabled(c) && !debug_active())
+            late_err = {late_err, $sformatf(" context %0d was due the scheduler interrupt in cycle %0d and did not take it;",
+                                            c, sched_due[c])};
+          if (!sched_qualifies(c, k)) begin
+            sched_first[c] = -1;
+          end else if (sched_first[c] < 0) begin
+            sched_first[c] = k;
+            sched_due[c] = k + SCHED_IRQ_DELAY;
+            sched_unsure[c] = debug_active();
+          end
+        end
+      if (upto > sched_final) sched_final = upto;
+    endfunction
+
+    function void state_seen(int c, int seen, longint cycle);
+      sched_advance(cycle);
+      join_seen[c] = seen == ST_JOIN;
+    endfunction
+
     function bit queued(bit [7:0] t);
       foreach (ready[i]) if (ready[i].tid == t) return 1;
       return 0;
@@ -1634,11 +1777,16 @@ package dkd_model_pkg;
       if (!drain_on_commit) sb[c].push_back('{pc_of, addr, strb, lanes, shared});
       case (region_of(addr))
         REGION_DTCM: if (drain_on_commit) shared_store(c, addr, strb, lanes, now);
-        REGION_SYS: if (sys_offset_writable(addr[15:0])) sys_write(addr[15:0], lanes, strb);
+        REGION_SYS: if (sys_offset_writable(addr[15:0])) begin
+          sys_store_commit = 1;
+          sys_write(addr[15:0], lanes, strb);
+          sys_store_commit = 0;
+        end
         REGION_CACHE: if (cache_line_err(addr)) begin
           // the drain's refill fails, so it is dropped
           buserr[c] = 1;
           buserr_addr = addr;
+          buserr_log.push_back({2'(c), addr});
         end else if (drain_on_commit) shared_store(c, addr, strb, lanes, now);
         REGION_DEV: begin
           d.pc = pc_of;
@@ -1647,11 +1795,12 @@ package dkd_model_pkg;
           d.data = data;
           dev_stores[c].push_back(d);
           dev_store_count[c]++;
-          if (standalone && dev_resp(addr) == 0)
+          if (standalone && dev_resp(addr, 1) == 0)
             for (int b = 0; b < 4; b++) if (strb[b]) device_bytes[{addr[31:2], 2'b00}+b] = lanes[8*b+:8];
-          if (dev_resp(addr) != 0) begin
+          if (dev_resp(addr, 1) != 0) begin
             buserr[c] = 1;
             buserr_addr = addr;
+            buserr_log.push_back({2'(c), addr});
           end
         end
         default: ;
@@ -1668,6 +1817,7 @@ package dkd_model_pkg;
       bit enabled;
 
       code = int'(o.cause[6:0]);
+      sched_advance(now);
       if (!o.trap || o.cause[31] != 1'b1 || o.cause[30:7] != 0)
         err = {err, $sformatf(" malformed interrupt cause %08x;", o.cause)};
       if (o.pc != pc[c]) err = {err, $sformatf(" mepc %08x, model pc %08x;", o.pc, pc[c])};
@@ -1698,8 +1848,12 @@ package dkd_model_pkg;
         if (!mie[c][16]) err = {err, " mie scheduler bit clear;"};
         if (state[c] != ST_JOIN || !queued(join_target[c]))
           err = {err, " scheduler interrupt to a context not asleep in a join on a queued thread;"};
-        if (now - sched_cond_cycle > longint'(IRQ_LEVEL_WINDOW))
+        else if (!sched_unsure[c] && !debug_active() && now != sched_due[c])
+          err = {err, $sformatf(" scheduler interrupt, the last entry due from its condition was in cycle %0d;",
+                                sched_due[c])};
+        else if (now - sched_cond_cycle > longint'(IRQ_LEVEL_WINDOW))
           err = {err, $sformatf(" scheduler interrupt condition last held at cycle %0d;", sched_cond_cycle)};
+        if (!sched_unsure[c] && !debug_active()) scheds_timed++;
       end else if (code == IRQ_CODE_BUSERR) begin
         if (!mie[c][17]) err = {err, " mie bus-error bit clear;"};
         if (!buserr[c]) err = {err, " no bus write error recorded for the context;"};
@@ -1722,7 +1876,9 @@ package dkd_model_pkg;
       mstatus[c][12:11] = priv[c];
       priv[c] = PRIV_M;
       level[c] = {level[c][3:0], source_prio};
+      resv_valid[c] = 0;
       state[c] = ST_RUN;
+      join_seen[c] = 0;
       pc[c] = vector;
       irqs[c]++;
       settle(c);
@@ -1765,9 +1921,9 @@ package dkd_model_pkg;
     endfunction
 
 
-    // lr and sc reach the d-tcm, and cacheable lines once the d-cache is there
+    // lr and sc reach the d-tcm and cacheable lines
     function bit reservable(bit [31:0] addr);
-      return region_of(addr) == REGION_DTCM || (dcache_present && region_of(addr) == REGION_CACHE);
+      return region_of(addr) == REGION_DTCM || region_of(addr) == REGION_CACHE;
     endfunction
 
     function bit [31:0] cache_word(bit [31:0] addr);
@@ -1784,11 +1940,12 @@ package dkd_model_pkg;
           mpucfg[c][n] = 0;
         end
         mpu_faults[c] = 0;
+        mpu_faults_buffered[c] = 0;
       end
     endfunction
 
     function bit mpu_csr(bit [11:0] n);
-      return mpu_present && n >= CSR_MPUADDR0 && n < CSR_MPUCFG0 + MPU_REGIONS;
+      return n >= CSR_MPUADDR0 && n < CSR_MPUCFG0 + MPU_REGIONS;
     endfunction
 
     function bit [31:0] mpu_csr_read(int c, bit [11:0] n);
@@ -1805,16 +1962,17 @@ package dkd_model_pkg;
     endfunction
 
     function bit mpu_allows(int c, bit [31:0] addr, int permission);
-      if (!mpu_present) return 1;
+      bit allowed = priv[c] == PRIV_M;
       for (int n = 0; n < MPU_REGIONS; n++) begin
         if (!mpucfg[c][n][MPU_EN]) continue;
         if (priv[c] == PRIV_M && !mpucfg[c][n][MPU_L]) continue;
         if (addr[31:5] < mpuaddr[c][n][31:5] || addr[31:5] > mpucfg[c][n][31:5]) continue;
-        if (!mpucfg[c][n][permission]) mpu_faults[c]++;
-        return mpucfg[c][n][permission];
+        allowed = mpucfg[c][n][permission];
+        break;
       end
-      if (priv[c] == PRIV_U) mpu_faults[c]++;
-      return priv[c] == PRIV_M;
+      if (!allowed) mpu_faults[c]++;
+      if (!allowed && permission != MPU_X && sb[c].size() != 0) mpu_faults_buffered[c]++;
+      return allowed;
     endfunction
 
     function retire_t mpu_fault(int c, retire_t r, bit [31:0] cause, bit [31:0] tval);
@@ -1828,7 +1986,10 @@ package dkd_model_pkg;
         dbg_cfg[c] = 0;
         dbg_sel[c] = 0;
         halt_request[c] = 0;
-        halt_drained[c] = 0;
+        halt_late[c] = 0;
+        halt_at[c] = -1;
+        halt_by_store[c] = 0;
+        apb_halt_cycle[c] = -1;
         stepping[c] = 0;
         step_events[c] = 0;
         bp_skip[c] = 0;
@@ -1926,7 +2087,7 @@ package dkd_model_pkg;
         err = {err, $sformatf(" context %0d retired a packet while halted (cause %02x%s);", c, halt_cause[c],
                               halt_unseen[c] ? ", a halt the program made due" : "")};
       bp_skip[c] = 0;
-      err = {err, debug_event(c)};
+      err = {err, debug_event(c, packet, 0)};
       return err;
     endfunction
 
@@ -1937,18 +2098,49 @@ package dkd_model_pkg;
       if (stepping[c] && step_events[c] != 0) err = {err, " interrupt entry after the stepped packet;"};
       if (stepping[c] && !dbg_cfg[c][1]) err = {err, " interrupt taken during a step without DBG_CFG.STEPIE;"};
       if (bp_skip[c] == 1) bp_skip[c] = 2;
-      return {err, debug_event(c)};
+      return {err, debug_event(c, pc[c], 1)};
     endfunction
 
-    function string debug_event(int c);
+    // the operation of a packet that can no longer be revoked once it waits at
+    // wb: 1 a device or system-register load, 2 an sc.w that writes, 3 a thread
+    // operation
+    function int irrevocable_kind(int c, bit [31:0] packet);
+      bit [31:0] op3;
+      bit [31:0] addr;
+      if (!fetch_ok(packet)) return 0;
+      op3 = fetch_word(packet + 12);
+      addr = ((op3[19:15] == 0) ? 32'h0 : x[c][op3[19:15]]) + {{20{op3[31]}}, op3[31:20]};
+      if (op3[6:0] == 7'h03 && (region_of(addr) == REGION_DEV || region_of(addr) == REGION_SYS)) return 1;
+      addr = (op3[19:15] == 0) ? 32'h0 : x[c][op3[19:15]];
+      if (op3[6:0] == 7'h2F && op3[27] && resv_valid[c] && resv_addr[c][31:4] == addr[31:4]) return 2;
+      if (op3[6:0] == 7'h7B && op3[14:12] <= 3'b010) return 3;
+      return 0;
+    endfunction
+
+    // after the halt has reached the trap logic only a packet waiting at wb
+    // irrevocably completes: a device load or an sc.w at any time, a thread
+    // operation in the next cycle, when the scheduler answers it. An interrupt
+    // due at that boundary is taken first
+    function string debug_event(int c, bit [31:0] packet, bit irq);
       string err = "";
+      int kind;
       if (stepping[c]) step_events[c]++;
-      if (halt_request[c] && ++halt_drained[c] > HALT_DRAIN_PACKETS)
-        err = {err, $sformatf(" %0d packets retired after the halt request;", halt_drained[c])};
-      return err;
+      if (!halt_request[c] || halt_at[c] < 0 || now <= halt_at[c] + HALT_REACH) return err;
+      kind = irq ? 0 : irrevocable_kind(c, packet);
+      if (halt_late[c] == 0 && (kind == 1 || kind == 2 ||
+                                ((kind == 3 || irq) && now == halt_at[c] + HALT_REACH + 1))) begin
+        halt_late[c]++;
+        return err;
+      end
+      halt_late[c]++;
+      return {err, $sformatf(" %s %08x %0d cycles after the halt was written in cycle %0d, the trap logic has it after %0d;",
+                             irq ? "interrupt entry at" : "packet", packet, now - halt_at[c], halt_at[c], HALT_REACH)};
     endfunction
 
     function void request_halt(int c);
+      longint written = apb_halt_cycle[c];
+      if (!sys_store_commit) apb_halt_cycle[c] = -1;
+      sched_blur(c);
       debug_settle(c);
       if (state[c] == ST_FREE) begin
         tid_known[c] = 0;
@@ -1958,12 +2150,23 @@ package dkd_model_pkg;
       end
       if (state[c] == ST_HALT) return;
       halt_request[c] = 1;
-      halt_drained[c] = 0;
+      halt_late[c] = 0;
+      halt_by_store[c] = sys_store_commit;
+      halt_at[c] = (!sys_store_commit && written >= now - 1) ? written : -1;
     endfunction
+
+    // the cycle in which a halt of context c was written: the apb access
+    // cycle, or the drain of a core store. Either can come first
+    function void halt_written(int c, longint cycle);
+      if (halt_request[c] && !halt_by_store[c] && halt_at[c] < 0) halt_at[c] = cycle;
+      else apb_halt_cycle[c] = cycle;
+    endfunction
+
 
     // a resume of a context that the model still sees running ends a halt that
     // nobody observed, as when a program halts and resumes another context
     function void request_resume(int c);
+      sched_blur(c);
       debug_settle(c);
       if (state[c] == ST_HALT) begin
         state[c] = ST_RUN;
@@ -1977,6 +2180,7 @@ package dkd_model_pkg;
     endfunction
 
     function void request_step(int c);
+      sched_blur(c);
       debug_settle(c);
       if (state[c] != ST_HALT) return;
       state[c] = ST_RUN;
@@ -1992,6 +2196,7 @@ package dkd_model_pkg;
       string err = "";
       bit [31:0] addr;
       bit is_store;
+      sched_blur(c);
       debug_settle(c);
       if (seen_pc != pc[c] && state[c] != ST_HALT) void'(skip_empty(c, seen_pc));
       if (seen_pc != pc[c]) err = {err, $sformatf(" DBG_PC %08x, model pc %08x;", seen_pc, pc[c])};
@@ -2008,6 +2213,7 @@ package dkd_model_pkg;
       end else begin
         err = {err, $sformatf(" halt with cause %02x at %08x, which the model does not find due;", cause[5:0], pc[c])};
       end
+      if (halt_request[c] && halt_at[c] >= 0) halts_timed++;
       state[c] = ST_HALT;
       halt_cause[c] = cause[5:0];
       halt_unseen[c] = 0;

@@ -41,8 +41,6 @@ module dkd_model_run;
     int asleep[NCTX] = '{default: 0};
 
     iss = new();
-    iss.mpu_present = 1;
-    iss.dcache_present = 1;
     iss.standalone = 1;
     iss.add_err_window(32'h7FFF_E000, 32'h7FFF_EFFF, 2'b10);
     iss.add_err_window(32'h7FFF_D000, 32'h7FFF_DFFF, 2'b11);

@@ -95,6 +95,11 @@ module dkd_model_selftest;
     return iss.x[0][r];
   endfunction
 
+  function automatic void open_user();
+    iss.mpuaddr[0][15] = 32'h0;
+    iss.mpucfg[0][15] = 32'hFFFF_FFE0 | 32'h0F;
+  endfunction
+
   function automatic void expect_trap(string what, bit [31:0] cause, bit [31:0] tval);
     expect_true({what, " traps"}, last.trap);
     expect32({what, " cause"}, last.cause, cause);
@@ -170,7 +175,6 @@ module dkd_model_selftest;
     retire_t obs = '0;
     iss = new();
     iss.drain_on_commit = 0;
-    iss.dcache_present = 1;
     iss.state[1] = ST_RUN;
     next_addr = 32'h600;
     iss.write_word(32'h8000_0100, 32'h0000_0001);
@@ -224,6 +228,51 @@ module dkd_model_selftest;
     void'(exec_seen(1, obs, NOP, NOP, NOP, sc_w(13, 8, 0)));
     expect32("cacheable sc that checked before a recent drain accepted", iss.x[1][13], 32'd0);
     expect32("cacheable sc writes memory at once", iss.cmem[30'h2000_0040], 32'h0);
+  endtask
+
+  task automatic sched_timing_checks();
+    retire_t entry = '0;
+    string err;
+    iss.now = 5000;
+    iss.sample_irq(64'h0, 5000);
+    iss.ready.push_back('{tid: 8'd200, entry: 32'h100, arg: 32'h0, prio: 4'd0, priv: PRIV_M});
+    for (int c = 1; c < 4; c++) begin
+      iss.state[c] = ST_JOIN;
+      iss.join_target[c] = 8'd200;
+      iss.mie[c] = 32'h0001_0000;
+      iss.mstatus[c] = 32'h8;
+      iss.mtvec[c] = 32'h0000_0800;
+    end
+    iss.state_seen(1, ST_JOIN, 5001);
+    iss.state_seen(2, ST_JOIN, 5001);
+    iss.state_seen(3, ST_JOIN, 5004);
+    for (longint t = 5001; t <= 5007; t++) begin
+      iss.now = t;
+      iss.sample_irq(64'h0, t);
+    end
+    expect32("scheduler interrupt of context 1 due", 32'(iss.sched_due[1]), 32'd5006);
+    entry.trap = 1;
+    entry.irq = 1;
+    entry.cause = 32'h8000_0050;
+    entry.pc = iss.pc[1];
+    entry.next_pc = 32'h0000_0800;
+    iss.now = 5006;
+    err = iss.take_irq(1, entry);
+    expect_true({"scheduler interrupt two cycles after its condition:", err}, err == "");
+    iss.now = 5008;
+    iss.sample_irq(64'h0, 5008);
+    expect_true("a scheduler interrupt not taken is flagged", iss.late_err != "");
+    iss.late_err = "";
+    entry.pc = iss.pc[2];
+    err = iss.take_irq(2, entry);
+    expect_true("scheduler interrupt four cycles after its condition is flagged", err != "");
+    iss.ready.delete();
+    for (int c = 1; c < 4; c++) begin
+      iss.state[c] = ST_RUN;
+      iss.join_seen[c] = 0;
+      iss.mie[c] = 0;
+      iss.mstatus[c] = 0;
+    end
   endtask
 
   task automatic thread_checks();
@@ -319,14 +368,19 @@ module dkd_model_selftest;
     iss.primary = 0;
     for (int c = 1; c < 4; c++) iss.state[c] = ST_RUN;
 
+    // scheduler interrupt timing: due two cycles after the last joiner is seen asleep
+    sched_timing_checks();
+
     // a misaligned entry traps, U mode may use thread operations
     set(5, 32'h0000_0404);
     void'(exec(NOP, NOP, NOP, tcreate(10, 5, 6, 4'd0)));
     expect_trap("misaligned create", EXC_INSN_MISALIGN, 32'h0000_0404);
     iss.priv[0] = PRIV_U;
+    open_user();
     set(7, 32'd0);
     void'(exec(NOP, NOP, NOP, tjoin(7)));
     expect_true("join in U mode is legal", !last.trap);
+    iss.mpu_reset();
   endtask
 
   initial begin
@@ -519,8 +573,8 @@ module dkd_model_selftest;
     expect_trap("custom-0 funct7", EXC_ILLEGAL, 0);
     void'(exec(NOP, NOP, mac(3'b101, 0, 0, 0, 10, 1, 0), NOP));
     expect_trap("accr with rs1", EXC_ILLEGAL, 0);
-    void'(exec(NOP, NOP, NOP, csrrs(6, 12'h7D0, 0)));
-    expect_trap("mpu csr", EXC_ILLEGAL, 0);
+    void'(exec(NOP, NOP, NOP, csrrs(6, 12'h7F0, 0)));
+    expect_trap("csr past the mpu range", EXC_ILLEGAL, 0);
     void'(exec(NOP, NOP, NOP, r_type(7'd0, 5'd0, 5'd1, 3'b010, 5'd0, 7'h7B)));
     expect_trap("texit with rs1", EXC_ILLEGAL, 0);
     void'(exec(NOP, NOP, NOP, r_type(7'd0, 5'd0, 5'd0, 3'b100, 5'd0, 7'h7B)));
@@ -575,7 +629,8 @@ module dkd_model_selftest;
     expect_trap("misaligned store before fault", EXC_STORE_MISALIGN, 32'h0000_0101);
     set(8, 32'h8000_0000);
     void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
-    expect_trap("load from the cacheable region", EXC_LOAD_FAULT, 32'h8000_0000);
+    expect_true("load from the cacheable region", !last.trap);
+    expect32("unwritten cacheable word", get(10), 32'h0);
 
     // device and system register loads
     set(8, 32'h4000_0104);
@@ -592,7 +647,8 @@ module dkd_model_selftest;
     void'(exec(NOP, NOP, NOP, lw(10, 8, 32'h200)));
     expect_trap("unmapped system register", EXC_LOAD_FAULT, 32'h0004_0200);
 
-    // privilege, ecall and mret
+    // privilege, ecall and mret, with one region that lets u mode reach everything
+    open_user();
     next_addr = 32'h500;
     void'(exec(NOP, NOP, NOP, ecall()));
     expect_trap("ecall from M", EXC_ECALL_M, 0);
@@ -616,6 +672,7 @@ module dkd_model_selftest;
     void'(exec(NOP, NOP, NOP, csrrs(6, CSR_INSTRET, 0)));
     expect_true("instret readable in U", !last.trap && last.we == 4'b1000);
     iss.priv[0] = PRIV_M;
+    iss.mpu_reset();
 
     // csr write rules
     void'(exec(NOP, NOP, NOP, csrrwi(0, CSR_MTVEC, 5'd3)));
@@ -682,7 +739,6 @@ module dkd_model_selftest;
     expect32("sc after dma write fails", get(11), 32'd1);
 
     // mpu csrs and lock
-    iss.mpu_present = 1;
     set(5, 32'h0002_0000);
     set(6, 32'h0002_0060 | 32'h0B);
     void'(exec(NOP, NOP, NOP, csrrw(0, 12'h7D1, 5)));
@@ -754,7 +810,6 @@ module dkd_model_selftest;
     void'(exec(NOP, NOP, NOP, csrrs(15, 12'h7D0, 0)));
     expect32("locked mpuaddr ignores writes", get(15), 32'h0002_0040);
     iss.mpu_reset();
-    iss.mpu_present = 0;
 
     // debug: breakpoints, watchpoints, steps and halts
     iss.pc[0] = next_addr;
@@ -805,10 +860,17 @@ module dkd_model_selftest;
     iss.state[0] = ST_RUN;
     iss.sys_write(16'h2424, 32'h0, 4'hF);
     next_addr += 16;
+    iss.now = 1000;
+    iss.halt_written(0, 1000);
     iss.request_halt(0);
-    for (int n = 0; n < 6; n++) void'(exec(addi(17, 0, n + 2), NOP, NOP, NOP));
+    for (int n = 0; n < 3; n++) begin
+      iss.now = 1000 + n;
+      err_sink = exec_err(addi(17, 0, n + 5), NOP, NOP, NOP);
+      expect_true({"packet before the halt reaches the trap logic:", err_sink}, err_sink == "");
+    end
+    iss.now = 1003;
     err_sink = exec_err(addi(18, 0, 1), NOP, NOP, NOP);
-    expect_true("a seventh packet after a halt request is flagged", err_sink != "");
+    expect_true("a packet after the halt reached the trap logic is flagged", err_sink != "");
     err_sink = iss.halt_seen(0, 32'h1, iss.pc[0]);
     expect_true({"requested halt accepted:", err_sink}, err_sink == "");
     expect_true("debug register x17", iss.dbg_item_read(0, 16'd17, free_sink) == 32'd7);

@@ -23,7 +23,7 @@ COLUMNS = ["id", "unit", "kind", "location", "operator", "old", "new", "test", "
 HEADER = ["ID", "Unit", "Kind", "Location", "Operator", "Old text", "New text", "Test", "Result"]
 WAIVED = "waived:"
 MAX_WAIVED = 2
-MUTANT_TOP_OPT = "-O0"
+MUTANT_OPT = "-O0"
 CONTROL = re.compile(r"(valid|ready|_en|_we|req|gnt|state|busy|kill|flush|hold|stall|pop|push|"
                      r"full|empty|ack|sel|go|done|wait|trap|irq|halt|start|pend|last|first|hit|"
                      r"issue|commit|grant)\w*\b")
@@ -35,7 +35,8 @@ SKIP = ("input", "output", "inout", "wire", "reg", "localparam", "parameter", "m
 MODULE_TESTS = {
     "dkd_alu": "alu_ops", "dkd_mac": "mac_ops", "dkd_div": "muldiv", "dkd_bru": "branch",
     "dkd_csr": "csr", "dkd_sched": "primary", "dkd_intc": "irq", "dkd_trap": "traps",
-    "dkd_trap_ctx": "traps", "dkd_pipe_ex1": "bypass", "dkd_pipe_ex2": "bypass",
+    "dkd_trap_ctx": "traps", "dkd_trap_commit": "traps", "dkd_pipe_ex1": "bypass",
+    "dkd_pipe_ex2": "bypass",
     "dkd_debug": "primary", "dkd_pipe": "bypass", "dkd_bypass": "bypass", "dkd_opcap": "bypass",
     "dkd_merge": "bypass", "dkd_scoreboard": "bypass", "dkd_regbank": "bypass",
     "dkd_accbank": "mac_ops", "dkd_lsu": "memory", "dkd_dtcm": "memory", "dkd_stbuf": "memory",
@@ -227,7 +228,7 @@ def draw(args):
 
 
 # each row runs on its own copy of the repository under build/mutants
-def run_row(row, tests, timeout, baselines, build_jobs):
+def run_row(row, tests, timeout, baselines, build_jobs, baseline_build):
     tree = os.path.join(WORK, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
@@ -243,10 +244,10 @@ def run_row(row, tests, timeout, baselines, build_jobs):
     if baselines.get(row["test"]) != "passed":
         return row, "not run", f"test {row['test']} fails without the mutant"
     unit = row["test"][5:] if row["test"].startswith("unit/") else None
-    # gcc takes about half an hour to optimize the top-level testbench's test process, one large
-    # coroutine, so a mutant copy builds it unoptimized; the simulated cycles are the same
-    made = subprocess.run(["make", "-C", tree, "--no-print-directory", f"NPROC={build_jobs}"]
-                          + ([] if unit else [f"SIM_OPT={MUTANT_TOP_OPT}"])
+    # a mutant copy is built unoptimized, the top-level testbench in about 3 cpu minutes against 17
+    # at -O2, because its one test is short. The simulated cycles are the same
+    made = subprocess.run(["make", "-C", tree, "--no-print-directory", f"NPROC={build_jobs}",
+                           f"TOP_NPROC={build_jobs}", f"SIM_OPT={MUTANT_OPT}"]
                           + [f"build/unit/{unit}/Vtb" if unit else "build/top/Vtb"],
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if made.returncode != 0:
@@ -254,7 +255,7 @@ def run_row(row, tests, timeout, baselines, build_jobs):
     if unit:
         passed, reason = run_tests.run_unit(os.path.join(tree, "build"), unit, timeout)
     else:
-        passed, reason = run_tests.run_top(os.path.join(ROOT, "build"), tests[row["test"]], timeout,
+        passed, reason = run_tests.run_top(baseline_build, tests[row["test"]], timeout,
                                            binary=os.path.join(tree, "build", "top", "Vtb"),
                                            run_root=os.path.join(tree, "run"))
     if not passed and reason.startswith("wall-clock"):
@@ -275,23 +276,28 @@ def run(args):
     tests = {test.name: test for test in run_tests.parse_list(os.path.join(ROOT, "dv", "tests", "list.txt"))}
     build_jobs = args.nproc or max(1, (os.cpu_count() or 2) // args.jobs)
 
-    # every test must first pass on the unmutated rtl, built by the product makefile
+    # every test must first pass on the unmutated rtl, built by the product makefile. The
+    # coverage builds serve as well, so that ci needs no second build of the testbenches
+    baseline_build = os.path.abspath(os.path.join(ROOT, args.baseline_build))
     needed = sorted({row["test"] for row in rows})
     if any(test not in tests and not test.startswith("unit/") for test in needed):
         sys.exit("a row names a test that is not in the list")
     sources = [os.path.getmtime(path) for top in ("rtl", "dv") for path in
                glob.glob(os.path.join(ROOT, top, "**", "*.*"), recursive=True) if path.endswith((".v", ".sv", ".vh", ".f"))]
-    binaries = sorted({f"build/unit/{t[5:]}/Vtb" if t.startswith("unit/") else "build/top/Vtb" for t in needed})
+    relative = os.path.relpath(baseline_build, ROOT)
+    binaries = sorted({f"{relative}/unit/{t[5:]}/Vtb" if t.startswith("unit/") else f"{relative}/top/Vtb"
+                       for t in needed})
     stale = [b for b in binaries if not os.path.isfile(os.path.join(ROOT, b))
              or os.path.getmtime(os.path.join(ROOT, b)) < max(sources)]
     if stale:
-        subprocess.run(["make", "-C", ROOT, "--no-print-directory", "-k", f"NPROC={build_jobs}"] + stale)
+        subprocess.run(["make", "-C", ROOT, "--no-print-directory", "-k", f"NPROC={build_jobs}",
+                        f"TOP_NPROC={build_jobs}"] + stale)
     baselines = {}
     for test in needed:
         if test.startswith("unit/"):
-            passed, reason = run_tests.run_unit(os.path.join(ROOT, "build"), test[5:], args.timeout)
+            passed, reason = run_tests.run_unit(baseline_build, test[5:], args.timeout)
         else:
-            passed, reason = run_tests.run_top(os.path.join(ROOT, "build"), tests[test], args.timeout,
+            passed, reason = run_tests.run_top(baseline_build, tests[test], args.timeout,
                                                run_root=os.path.join(WORK, "baseline"))
         baselines[test] = "passed" if passed else "failed"
         print(f"baseline {test}: {baselines[test]} ({reason})", flush=True)
@@ -300,7 +306,7 @@ def run(args):
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, tests, args.timeout, baselines, build_jobs)
+        futures = [pool.submit(run_row, row, tests, args.timeout, baselines, build_jobs, baseline_build)
                    for row in rows if not row["result"].startswith(WAIVED)]
         for future in concurrent.futures.as_completed(futures):
             row, result, reason = future.result()
@@ -341,6 +347,8 @@ def main():
     running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     running.add_argument("--nproc", type=int, help="build threads of each row, cores divided by --jobs if not given")
     running.add_argument("--baseline-only", action="store_true")
+    running.add_argument("--baseline-build", default="build",
+                         help="build directory of the unmutated testbenches, build or build/cov")
     running.add_argument("--update", action="store_true")
     args = parser.parse_args()
     if args.command == "draw" and args.each and not args.paths:

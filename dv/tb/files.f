@@ -17,7 +17,11 @@ dv/assert/dkd_merge_wait_chk.sv
 dv/assert/dkd_icache_chk.sv
 dv/assert/dkd_pipe_chk.sv
 dv/assert/dkd_trap_chk.sv
+dv/assert/dkd_debug_chk.sv
+dv/assert/dkd_deny_chk.sv
 dv/tb/dkd_retire_mon.sv
 dv/tb/dkd_retire_bind.sv
 dv/tb/dkd_drain_mon.sv
+dv/model/dkd_state_mon.sv
+dv/model/dkd_apb_mon.sv
 dv/tb/tb_top.sv

@@ -1311,7 +1311,9 @@ module tb_top;
     if (burst == BURST_WRAP && (addr & 32'hFFF) + (len + 1) * (1 << size) > 4096) addr = addr & ~32'h7FF;
   endtask
 
-  task automatic checked_write(bit [31:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst, int limit);
+  // bus_size, when given, is the size sent on the bus, and size the one the slave carries out
+  task automatic checked_write(bit [31:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst, int limit,
+                               int bus_size = -1);
     bit [63:0] data[$];
     bit [7:0] strb[$];
     bit [1:0] resp;
@@ -1326,7 +1328,8 @@ module tb_top;
     end
     fork
       begin
-        u_dma.write_burst(4'(random_below(16)), addr, len, size, burst, data, strb, resp, ok);
+        u_dma.write_burst(4'(random_below(16)), addr, len, (bus_size < 0) ? size : 3'(bus_size), burst, data, strb,
+                          resp, ok);
         done = 1;
       end
       begin
@@ -1346,7 +1349,8 @@ module tb_top;
     traffic_bursts++;
   endtask
 
-  task automatic checked_read(bit [31:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst, int limit);
+  task automatic checked_read(bit [31:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst, int limit,
+                              int bus_size = -1);
     bit [63:0] data[$];
     bit [1:0] resp[$];
     bit ok;
@@ -1356,7 +1360,8 @@ module tb_top;
     bit [31:0] word;
     fork
       begin
-        u_dma.read_burst(4'(random_below(16)), addr, len, size, burst, data, resp, ok);
+        u_dma.read_burst(4'(random_below(16)), addr, len, (bus_size < 0) ? size : 3'(bus_size), burst, data, resp,
+                         ok);
         done = 1;
       end
       begin
@@ -1704,14 +1709,72 @@ module tb_top;
 
   `include "tb_debug.svh"
   `include "tb_debug_cases.svh"
+  `include "tb_bus_checks.svh"
+  `include "tb_reset_cache.svh"
+  `include "tb_debug_split.svh"
+  `include "tb_debug_bp_buffer.svh"
+  `include "tb_dcache.svh"
+  `include "tb_dma_wide.svh"
+
+  // Every test body runs in a process of its own, named by the test or by the
+  // start of its name. The simulator expands each task at every call site, so
+  // one process holding every body made a single function too large to compile.
+  bit test_go = 0;
+  int test_claims = 0;
+
+  function automatic bit name_starts(string name, string prefix);
+    return name.len() >= prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+`define TB_TEST(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (dkd_tb_pkg::test_name == `"NAME`") begin \
+      test_claims++; \
+      test_``NAME(); \
+      report_pass(); \
+    end \
+  end
+
+`define TB_TEST_FAMILY(PREFIX, BODY) \
+  initial begin \
+    wait (test_go); \
+    if (name_starts(dkd_tb_pkg::test_name, `"PREFIX`")) begin \
+      test_claims++; \
+      BODY(); \
+      report_pass(); \
+    end \
+  end
+
+  `TB_TEST(irq_latency)
+  `TB_TEST(reset_traffic)
+  `TB_TEST(dma)
+  `TB_TEST(dma_wide)
+  `TB_TEST_FAMILY(isolation, test_isolation)
+  `TB_TEST_FAMILY(target_util, test_utilization)
+  `TB_TEST(debug_halt)
+  `TB_TEST(debug_break)
+  `TB_TEST(debug_watch)
+  `TB_TEST(debug_mem)
+  `TB_TEST(debug_step_irq)
+  `TB_TEST(debug_reset)
+  `TB_TEST(debug_step)
+  `TB_TEST(debug_items)
+  `TB_TEST(debug_step_race)
+  `TB_TEST(debug_points)
+  `TB_TEST(debug_watch_mpu)
+  `TB_TEST(debug_mem_order)
+  `TB_TEST(reset_cache)
+  `TB_TEST(debug_split)
+  `TB_TEST(debug_bp_buffer)
+  `TB_TEST_FAMILY(buserr_, test_buserr_reports)
+  `TB_TEST(dcache_drain_rate)
 
   initial begin
     string text;
     int value;
     int number;
     iss = new();
-    iss.mpu_present = 1;
-    iss.dcache_present = 1;
     iss.drain_on_commit = 0;
     dkd_tb_pkg::iss = iss;
     foreach (start_ctx[c]) begin
@@ -1775,28 +1838,15 @@ module tb_top;
     if ($value$plusargs("min_read_ids=%d", value)) min_read_ids = value;
     if ($value$plusargs("fence_flag=%h", value)) fence_flag = value;
 
-    if (dkd_tb_pkg::test_name == "irq_latency") test_irq_latency();
-    else if (dkd_tb_pkg::test_name == "debug_halt") test_debug_halt();
-    else if (dkd_tb_pkg::test_name == "debug_break") test_debug_break();
-    else if (dkd_tb_pkg::test_name == "debug_watch") test_debug_watch();
-    else if (dkd_tb_pkg::test_name == "debug_mem") test_debug_mem();
-    else if (dkd_tb_pkg::test_name == "debug_step_irq") test_debug_step_irq();
-    else if (dkd_tb_pkg::test_name == "debug_reset") test_debug_reset();
-    else if (dkd_tb_pkg::test_name == "debug_step") test_debug_step();
-    else if (dkd_tb_pkg::test_name == "debug_items") test_debug_items();
-    else if (dkd_tb_pkg::test_name == "debug_step_race") test_debug_step_race();
-    else if (dkd_tb_pkg::test_name == "debug_points") test_debug_points();
-    else if (dkd_tb_pkg::test_name == "debug_watch_mpu") test_debug_watch_mpu();
-    else if (dkd_tb_pkg::test_name == "debug_mem_order") test_debug_mem_order();
-    else if (dkd_tb_pkg::test_name.substr(0, 8) == "isolation") test_isolation();
-    else if (dkd_tb_pkg::test_name == "reset_traffic") test_reset_traffic();
-    else if (dkd_tb_pkg::test_name == "dma") test_dma();
-    else if (dkd_tb_pkg::test_name.substr(0, 10) == "target_util") test_utilization();
-    else begin
+    // a test body that claims the name starts in this time step, any other name runs its image
+    test_go = 1;
+    tick();
+    if (test_claims > 1) dkd_tb_pkg::fail($sformatf("%0d test bodies claim the name", test_claims));
+    if (test_claims == 0) begin
       if (image_path == "") dkd_tb_pkg::fail("no +image given");
       run_program();
+      report_pass();
     end
-    report_pass();
   end
 
   // watchdog

@@ -8,9 +8,9 @@
 .equ ENTRIES, 1000
 .equ FIRST_VALUE, 0x5000
 
-# the interrupt schedules pulse edge source 5 every 41 or every 151 cycles for
-# the whole run, so the entries land at every point of the read loop,
-# including while a fifo read waits on ARREADY
+# the interrupt trains of the test list pulse edge source 5 every 41 or every
+# 151 cycles for the whole run, so the entries land at every point of the read
+# loop, including while a fifo read waits on ARREADY
 
   .text
 test_main:

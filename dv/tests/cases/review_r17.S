@@ -6,8 +6,8 @@
 .equ ACQUIRES, 300
 .equ RETRY_LIMIT, 3000
 
-# review_r17.irq pulses source 5 every 37 cycles for the whole run, so entries
-# fall before, on and after the sc.w packet
+# the interrupt train of the test list pulses source 5 every 37 cycles for
+# the whole run, so entries fall before, on and after the sc.w packet
 
   .text
 test_main:

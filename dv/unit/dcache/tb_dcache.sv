@@ -11,7 +11,7 @@ module tb_dcache;
   localparam int WAY_STRIDE = 8192;
   localparam int OPS_PER_CONTEXT = 3000;
   localparam int WATCHDOG = 400000;
-  localparam int WRITEBACK_AGE = 256;
+  localparam int HISTORY_DEPTH = 256;
 
   // request kinds of rq_kind, in the order of the port table
   localparam bit [2:0] RQ_LOAD = 3'd0;
@@ -102,6 +102,7 @@ module tb_dcache;
       .cw_addr(cw_granule),
       .wb_busy(wb_busy),
       .err_valid(err_valid),
+      .err_ready(1'b1),
       .err_ctx(err_ctx),
       .err_addr(err_addr),
       .dc_rd_valid(dc_rd_valid),
@@ -164,8 +165,10 @@ module tb_dcache;
   typedef struct {
     longint cycle;
     bit [31:0] value;
+    bit [31:0] previous;
   } change_t;
   change_t history[bit [29:0]][$];
+  longint history_cut[bit [29:0]];
 
   function automatic bit [31:0] latest_word(bit [31:0] addr);
     return latest.exists(addr[31:2]) ? latest[addr[31:2]] : bus_word(addr);
@@ -177,27 +180,86 @@ module tb_dcache;
 
   function automatic void set_latest(bit [31:0] addr, bit [31:0] value);
     change_t change;
-    latest[addr[31:2]] = value;
     change.cycle = cycle;
     change.value = value;
+    change.previous = latest_word(addr);
+    latest[addr[31:2]] = value;
     history[addr[31:2]].push_back(change);
-    if (history[addr[31:2]].size() > 64) void'(history[addr[31:2]].pop_front());
+    if (history[addr[31:2]].size() > HISTORY_DEPTH) begin
+      change = history[addr[31:2]].pop_front();
+      history_cut[addr[31:2]] = change.cycle;
+    end
+  endfunction
+
+  // the word as it stood after every change up to cycle at, which is every store
+  // done before that cycle
+  function automatic bit word_at(bit [31:0] addr, longint at, output bit [31:0] value);
+    value = latest_word(addr);
+    if (history_cut.exists(addr[31:2]) && history_cut[addr[31:2]] > at) return 0;
+    if (history.exists(addr[31:2]))
+      foreach (history[addr[31:2]][i])
+        if (history[addr[31:2]][i].cycle > at) begin
+          value = history[addr[31:2]][i].previous;
+          break;
+        end
+    return 1;
+  endfunction
+
+  function automatic bit changed_after(bit [31:0] line, longint at);
+    for (int w = 0; w < 16; w++) begin
+      bit [31:0] addr = line + 4 * w;
+      if (history.exists(addr[31:2]) && history[addr[31:2]].size() != 0 && history[addr[31:2]][$].cycle > at)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // the line as it stood in cycle at, or 0 when some word of it differs
+  function automatic bit line_matches(bit [31:0] line, longint at, bit [511:0] data, output int word,
+                                      output bit [31:0] expected);
+    for (word = 0; word < 16; word++) begin
+      if (!word_at(line + 4 * word, at, expected)) begin
+        fail($sformatf("history of %08x too short for a write-back read in cycle %0d", line + 4 * word, at));
+        return 0;
+      end
+      if (data[32*word+:32] != expected) return 0;
+    end
+    return 1;
   endfunction
 
   // a word read between start and now may hold its value at start or any value written since
   function automatic bit load_ok(bit [31:0] addr, longint start, bit [31:0] seen, output bit [31:0] expected);
-    bit [31:0] at_start = bus_word(addr);
-    bit found_start = 0;
+    bit [31:0] at_start;
     expected = latest_word(addr);
     if (seen == expected) return 1;
-    if (!history.exists(addr[31:2])) return 0;
-    foreach (history[addr[31:2]][i]) begin
-      if (history[addr[31:2]][i].cycle <= start) begin
-        at_start = history[addr[31:2]][i].value;
-        found_start = 1;
-      end else if (history[addr[31:2]][i].value == seen) return 1;
-    end
-    return found_start && seen == at_start;
+    if (!word_at(addr, start, at_start)) return 0;
+    if (seen == at_start) return 1;
+    if (history.exists(addr[31:2]))
+      foreach (history[addr[31:2]][i])
+        if (history[addr[31:2]][i].cycle > start && history[addr[31:2]][i].value == seen) return 1;
+    return 0;
+  endfunction
+
+  // dirty lines as the stores make them. A write-back reads its line in one
+  // cycle: a dclean or dflush in the cycle of its rq_done, a victim after the
+  // last store to the line, a whole-cache walk in some cycle between its start
+  // and the bus taking the line
+  bit line_dirty[bit [25:0]];
+  longint cmo_read[bit [25:0]][$];
+  longint walk_from[bit [25:0]];
+  int writebacks_cmo = 0;
+  int writebacks_victim = 0;
+  int writebacks_walk = 0;
+  int walks_running = 0;
+
+  function automatic void walk_begin();
+    walks_running++;
+    foreach (line_dirty[l]) if (line_dirty[l] && !walk_from.exists(l)) walk_from[l] = cycle;
+  endfunction
+
+  function automatic void mark_dirty(bit [31:0] addr);
+    line_dirty[addr[31:6]] = 1;
+    if (walks_running != 0 && !walk_from.exists(addr[31:6])) walk_from[addr[31:6]] = cycle;
   endfunction
 
   // lines of the test: a few sets, more tags than ways, and lines whose refill
@@ -247,6 +309,36 @@ module tb_dcache;
   int full_waits = 0;
   int line_refills[bit [25:0]];
 
+  task automatic check_writeback(bit [31:0] line, bit [511:0] data);
+    bit [25:0] index = line[31:6];
+    longint read_at;
+    int word;
+    bit [31:0] expected;
+    bit found = 0;
+    if (cmo_read.exists(index) && cmo_read[index].size() != 0) begin
+      read_at = cmo_read[index].pop_front();
+      if (!line_matches(line, read_at, data, word, expected))
+        fail($sformatf("write-back of %08x word %0d: %08x, the line at its dclean or dflush in cycle %0d held %08x",
+                       line, word, data[32*word+:32], read_at, expected));
+      writebacks_cmo++;
+    end else if (walk_from.exists(index)) begin
+      // the latest cycle of the walk whose line matches every word
+      for (read_at = cycle; read_at >= walk_from[index] && !found; read_at--)
+        found = line_matches(line, read_at, data, word, expected);
+      if (!found)
+        fail($sformatf("write-back of %08x matches the line in no cycle since the walk began in cycle %0d", line,
+                       walk_from[index]));
+      line_dirty[index] = changed_after(line, read_at + 1);
+      walk_from.delete(index);
+      writebacks_walk++;
+    end else begin
+      if (!line_matches(line, cycle, data, word, expected))
+        fail($sformatf("write-back of %08x word %0d: %08x, model %08x", line, word, data[32*word+:32], expected));
+      line_dirty[index] = 0;
+      writebacks_victim++;
+    end
+  endtask
+
   always @(posedge clk) begin
     bit [511:0] line;
     bit [25:0] index;
@@ -269,6 +361,25 @@ module tb_dcache;
             writeback_unanswered(rq_addr[32*c+:32]))
           fail($sformatf("ctx %0d cache operation %0d on %08x done while its write-back is unanswered", c,
                          rq_kind[3*c+:3], rq_addr[32*c+:32]));
+
+      // a dclean or dflush of a dirty line reads it for its write-back in the cycle it is done
+      for (int c = 0; c < NCTX; c++)
+        if (rq_done[c] && rq_valid[c]) begin
+          index = rq_addr[32*c+6+:26];
+          case (rq_kind[3*c+:3])
+            RQ_CLEAN, RQ_FLUSH:
+            if (line_dirty.exists(index) && line_dirty[index] && !walk_from.exists(index)) begin
+              cmo_read[index].push_back(cycle);
+              line_dirty[index] = 0;
+            end
+            RQ_INVAL: begin
+              line_dirty[index] = 0;
+              walk_from.delete(index);
+            end
+            RQ_INVALALL: line_dirty.delete();
+            default: ;
+          endcase
+        end
 
       // refill read requests
       if (dc_rd_valid && dc_rd_ready) begin
@@ -332,12 +443,7 @@ module tb_dcache;
         for (int t = 0; t < 4; t++)
           if (wb_busy_tag[t] && wb_line[t] == dc_wb_addr)
             fail($sformatf("second write-back of %08x before the first is answered", dc_wb_addr));
-        // a store can write the line after its write-back has read it and before
-        // the bus takes it, so the data may be as old as that read
-        for (int w = 0; w < 16; w++)
-          if (!load_ok(dc_wb_addr + 4 * w, cycle - WRITEBACK_AGE, dc_wb_data[32*w+:32], expected))
-            fail($sformatf("write-back of %08x word %0d: %08x, model %08x", dc_wb_addr, w, dc_wb_data[32*w+:32],
-                           expected));
+        check_writeback(dc_wb_addr, dc_wb_data);
         wb_busy_tag[dc_wb_tag] = 1;
         wb_line[dc_wb_tag] = dc_wb_addr;
         wb_data[dc_wb_tag] = dc_wb_data;
@@ -359,6 +465,7 @@ module tb_dcache;
         dc_wb_resp_err <= writeback_error_line.exists(index);
         if (writeback_error_line.exists(index)) begin
           writeback_errors++;
+          writeback_error_at[cycle] = 1;
           expect_error(-1, wb_line[pick]);
         end else begin
           for (int w = 0; w < 16; w++) bus_mem[wb_line[pick][31:2]+w] = wb_data[pick][32*w+:32];
@@ -377,8 +484,10 @@ module tb_dcache;
   } error_t;
   error_t errors_due[$];
   int errors_seen = 0;
-  bit reported_at[longint];
-  int reports_lost = 0;
+  int drops_at[longint];
+  longint store_line[NCTX] = '{default: -1};
+  int drops_shared = 0;
+  bit writeback_error_at[longint];
 
   function automatic void expect_error(int ctx, bit [31:0] addr);
     error_t e;
@@ -388,14 +497,12 @@ module tb_dcache;
     errors_due.push_back(e);
   endfunction
 
-  // a dropped drain whose cycle carried another error report loses its own,
-  // because the cache has one error port. Errors due at due_by or later
-  // are kept
+  // every dropped drain is reported with its own context and address, whatever
+  // else happens in its cycle. Errors due at due_by or later are kept
   function automatic void settle_errors(longint due_by);
     error_t left[$];
     foreach (errors_due[i]) begin
-      if (errors_due[i].ctx >= 0 && reported_at.exists(errors_due[i].cycle)) reports_lost++;
-      else if (errors_due[i].cycle < due_by)
+      if (errors_due[i].cycle < due_by)
         fail($sformatf("bus error for context %0d address %08x at cycle %0d never reported", errors_due[i].ctx,
                        errors_due[i].addr, errors_due[i].cycle));
       else left.push_back(errors_due[i]);
@@ -406,7 +513,6 @@ module tb_dcache;
   always @(posedge clk) begin
     bit found;
     if (rst_n && err_valid) begin
-      reported_at[cycle] = 1;
       found = 0;
       foreach (errors_due[i])
         if (errors_due[i].addr == err_addr && (errors_due[i].ctx < 0 || errors_due[i].ctx == err_ctx)) begin
@@ -465,7 +571,8 @@ module tb_dcache;
     loads_checked++;
   endtask
 
-  // an operation cut short by a reset is not checked
+  // an operation cut short by a reset is not checked, and none starts while
+  // the reset lasts
   int unsigned resets = 0;
   longint last_reset = 0;
 
@@ -496,6 +603,7 @@ module tb_dcache;
     bit granted = 0;
     longint start = cycle;
     int unsigned generation = resets;
+    if (!rst_n) return;
     if (!reserve && random_below(4) != 0) begin
       lookup_port.get(1);
       tick();
@@ -532,18 +640,29 @@ module tb_dcache;
     bit [31:0] merged;
     bit dropped;
     int unsigned generation = resets;
+    if (!rst_n) return;
     sd_valid[c] = 1;
     sd_addr[32*c+:32] = addr;
     sd_data[32*c+:32] = data;
     sd_strb[4*c+:4] = strb;
     storing[c] = $sformatf("store to %08x since cycle %0d", addr, cycle);
+    store_line[c] = longint'(addr[31:6]);
     do sample(); while (!sd_done[c] && !sd_drop[c] && rst_n);
     storing[c] = "";
     dropped = sd_drop[c];
     if (sd_done[c] && sd_drop[c]) fail($sformatf("ctx %0d store to %08x both done and dropped", c, addr));
 
     // the drop is reported at the coming edge, so the error is expected before it
-    if (dropped && rst_n) expect_error(c, addr);
+    if (dropped && rst_n) begin
+      expect_error(c, addr);
+      drops_at[cycle] = drops_at.exists(cycle) ? drops_at[cycle] + 1 : 1;
+      for (int o = 0; o < NCTX; o++)
+        if (o != c && store_line[o] == longint'(addr[31:6])) begin
+          drops_shared++;
+          break;
+        end
+    end
+    store_line[c] = -1;
     tick();
     sd_valid[c] = 0;
     if (generation != resets) return;
@@ -556,6 +675,7 @@ module tb_dcache;
     merged = latest_word(addr);
     for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
     set_latest(addr, merged);
+    mark_dirty(addr);
     cw_expected[c]++;
     for (int o = 0; o < NCTX; o++)
       if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
@@ -567,11 +687,13 @@ module tb_dcache;
     bit fault;
     bit held = resv_valid[c] && resv_addr[c][31:4] == addr[31:4];
     int unsigned generation = resets;
+    if (!rst_n) return;
     queued(c, RQ_SC, addr, data, rdata, fault);
     if (generation != resets) return;
     if (rdata == 0) begin
       if (!held) fail($sformatf("ctx %0d sc.w to %08x succeeded without its reservation", c, addr));
       set_latest(addr, data);
+      mark_dirty(addr);
       cw_expected[c]++;
       for (int o = 0; o < NCTX; o++)
         if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) resv_valid[o] = 0;
@@ -585,7 +707,11 @@ module tb_dcache;
     bit [31:0] rdata;
     bit fault;
     int unsigned generation = resets;
+    bit walk = kind inside {RQ_CLEANALL, RQ_FLUSHALL};
+    if (!rst_n) return;
+    if (walk) walk_begin();
     queued(c, kind, addr, 32'h0, rdata, fault);
+    if (walk && walks_running != 0) walks_running--;
     if (generation != resets) return;
     if (fault) fail($sformatf("ctx %0d cache operation %0d on %08x faulted", c, kind, addr));
     if (kind == RQ_INVAL)
@@ -744,6 +870,54 @@ module tb_dcache;
     for (int w = 0; w < 16; w++) set_latest(bad + 4 * w, bus_word(bad + 4 * w));
   endtask
 
+  // stores of other contexts race a dclean and a dflush of their line, so the
+  // write-back shows exactly which of them came before its read
+  int clean_races = 0;
+
+  task automatic clean_race_sequence();
+    bit [31:0] line = line_at(26, 124);
+    int counted = writebacks_cmo;
+    for (int round = 0; round < 8; round++) begin
+      for (int w = 0; w < 16; w++) store(0, line + 4 * w, 32'hC1EA_0000 + 16 * round + w, 4'hF);
+      fork
+        cache_op(0, (round % 2 == 0) ? RQ_CLEAN : RQ_FLUSH, line);
+        for (int n = 0; n < 6; n++) store(1, line + 4 * n, 32'h1111_0000 + 16 * round + n, 4'hF);
+        for (int n = 0; n < 6; n++) store(2, line + 24 + 4 * n, 32'h2222_0000 + 16 * round + n, 4'hF);
+        begin
+          repeat (round) tick();
+          for (int n = 0; n < 4; n++) store(3, line + 48 + 4 * n, 32'h3333_0000 + 16 * round + n, 4'hF);
+        end
+      join
+      drain_bus();
+    end
+    clean_races = writebacks_cmo - counted;
+    if (clean_races == 0) fail("no dclean or dflush raced stores of other contexts");
+  endtask
+
+  // drains of every context wait on one failing refill and are dropped together,
+  // while a write-back of a refused line is answered with an error
+  task automatic drop_burst_sequence();
+    bit [31:0] bad = CACHE_BASE + WAY_STRIDE * 20 + SET_STRIDE * 122;
+    bit [31:0] refused = line_at(25, 123);
+    refill_error_line[bad[31:6]] = 1;
+    writeback_error_line[refused[31:6]] = 1;
+    store(0, refused, 32'h0BAD_1111, 4'hF);
+    latency_min = 40;
+    fork
+      store(0, bad, 32'hD0D0_0000, 4'hF);
+      store(1, bad + 4, 32'hD0D0_0001, 4'hF);
+      store(2, bad + 8, 32'hD0D0_0002, 4'h3);
+      store(3, bad + 12, 32'hD0D0_0003, 4'hC);
+      begin
+        repeat (38) tick();
+        cache_op(0, RQ_FLUSH, refused);
+      end
+    join
+    latency_min = 0;
+    drain_bus();
+    for (int w = 0; w < 16; w++) set_latest(refused + 4 * w, bus_word(refused + 4 * w));
+  endtask
+
   task automatic run_round(int count);
     fork
       context_traffic(0, count);
@@ -846,6 +1020,10 @@ module tb_dcache;
     eviction_race_sequence();
     phase = "write-back error on an eviction";
     eviction_error_sequence();
+    phase = "stores racing a dclean";
+    clean_race_sequence();
+    phase = "drains dropped together";
+    drop_burst_sequence();
     flush_and_compare(2);
     rd_ready_pct = 40;
     wb_ready_pct = 30;
@@ -875,6 +1053,11 @@ module tb_dcache;
     errors_due.delete();
     latest.delete();
     history.delete();
+    history_cut.delete();
+    line_dirty.delete();
+    cmo_read.delete();
+    walk_from.delete();
+    walks_running = 0;
     phase = "after reset under traffic";
     load(3, CACHE_BASE + 32'h80, 1'b0);
     run_round(OPS_PER_CONTEXT / 6);
@@ -894,7 +1077,22 @@ module tb_dcache;
              refills, writebacks, refill_errors, writeback_errors, errors_seen, max_mshrs);
     $display("dcache: %0d cycles of drains waiting with every mshr busy, %0d loads behind the write-back of their line",
              full_waits, writeback_races);
-    $display("dcache: %0d dropped drains unreported beside another error report", reports_lost);
+    $display("dcache: write-backs checked against the line at their read: %0d of a dclean or dflush, %0d of a victim, %0d of a walk",
+             writebacks_cmo, writebacks_victim, writebacks_walk);
+    begin
+      int shared_cycles = 0;
+      int with_writeback = 0;
+      // the cache reports one drop a cycle, so drains dropped by one failed
+      // refill leave in consecutive cycles
+      foreach (drops_at[t]) begin
+        if (drops_at[t] > 1 || drops_at.exists(t + 1)) shared_cycles++;
+        if (writeback_error_at.exists(t) || writeback_error_at.exists(t + 1)) with_writeback++;
+      end
+      $display("dcache: %0d drops while a drain of another context waited on the same line", drops_shared);
+      if (drops_shared == 0) fail("no drain was dropped while another context's drain waited on its line");
+      $display("dcache: %0d cycles with drains of several contexts dropped, %0d drops beside a write-back error",
+               shared_cycles, with_writeback);
+    end
     if (max_mshrs < 4) fail($sformatf("at most %0d refills were outstanding, never all four", max_mshrs));
     if (refill_errors == 0 || writeback_errors == 0) fail("no bus error was reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);

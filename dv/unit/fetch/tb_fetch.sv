@@ -6,6 +6,7 @@ module tb_fetch;
   localparam int S = `DKD_NSLOT;
   localparam int U = `DKD_UOP_W;
   localparam int PW = `DKD_PRED_W;
+  localparam int NBP = `DKD_DBG_NBP;
   localparam int RunCycles = 1500;
   localparam int WatchdogCycles = 200000;
   localparam bit [31:0] Nop = `DKD_NOP;
@@ -49,7 +50,10 @@ module tb_fetch;
   logic [C-1:0] fe_head_pred_taken;
   logic [C*32-1:0] fe_head_pred_pc;
   logic [C*PW-1:0] fe_head_pred_info;
+  logic [C-1:0] fe_head_bp;
   logic [C-1:0] mg_head_pop;
+  logic [NBP*28-1:0] bp_addr;
+  logic [NBP*C-1:0] bp_mask;
   logic [C-1:0] fe_redirect_valid;
   logic [C*32-1:0] fe_redirect_pc;
   logic [C-1:0] ctx_fetch_en;
@@ -83,7 +87,10 @@ module tb_fetch;
       .fe_head_pred_taken(fe_head_pred_taken),
       .fe_head_pred_pc   (fe_head_pred_pc),
       .fe_head_pred_info (fe_head_pred_info),
+      .fe_head_bp        (fe_head_bp),
       .mg_head_pop       (mg_head_pop),
+      .bp_addr           (bp_addr),
+      .bp_mask           (bp_mask),
       .fe_redirect_valid (fe_redirect_valid),
       .fe_redirect_pc    (fe_redirect_pc),
       .ctx_fetch_en      (ctx_fetch_en),
@@ -405,9 +412,48 @@ module tb_fetch;
     end
   endtask
 
+  // The breakpoint flag of a head is the compare of its address with the breakpoints that the
+  // fetch unit saw at the last rising edge, which are the ones driven before this falling edge.
+  int bp_heads;
+  int bp_hits;
+  int bp_writes;
+
+  function automatic bit bp_expected(int ctx);
+    bit [31:0] pc = fe_head_pc[ctx*32+:32];
+    for (int point = 0; point < NBP; point++)
+      if (bp_mask[point*C+ctx] && bp_addr[point*28+:28] == pc[31:4]) return 1;
+    return 0;
+  endfunction
+
+  task automatic bp_check_and_write();
+    bit [31:0] keys[$];
+    int point;
+    if (!rst_n) return;
+    for (int ctx = 0; ctx < C; ctx++) begin
+      if (!fe_head_valid[ctx]) continue;
+      if (fe_head_bp[ctx] !== bp_expected(ctx))
+        $fatal(1, "ctx %0d head %08h breakpoint flag %b, expected %b", ctx, fe_head_pc[ctx*32+:32],
+               fe_head_bp[ctx], bp_expected(ctx));
+      bp_heads++;
+      if (fe_head_bp[ctx]) bp_hits++;
+    end
+    // a new breakpoint on a packet of the programs now and then, often on one already buffered
+    if ($urandom_range(0, 15) == 0) begin
+      point = $urandom_range(0, NBP - 1);
+      if ($urandom_range(0, 1) == 0) begin
+        for (int ctx = 0; ctx < C; ctx++) if (fe_head_valid[ctx]) keys.push_back(fe_head_pc[ctx*32+:32]);
+      end
+      if (keys.size() == 0) foreach (prog_kind[a]) keys.push_back(a);
+      bp_addr[point*28+:28] = keys[$urandom_range(0, keys.size() - 1)][31:4];
+      for (int ctx = 0; ctx < C; ctx++) bp_mask[point*C+ctx] = ($urandom_range(0, 2) != 0);
+      bp_writes++;
+    end
+  endtask
+
   // merge and branch unit stand-in, inputs driven at the falling edge
   always @(negedge clk) begin
     automatic bit bus_busy = 1'b0;
+    bp_check_and_write();
     mg_head_pop = '0;
     fe_redirect_valid = '0;
     bp_upd_valid = 1'b0;
@@ -575,6 +621,11 @@ module tb_fetch;
     bp_upd_is_cond = 1'b0;
     bp_upd_mispredict = 1'b0;
     bp_upd_info = '0;
+    bp_addr = '0;
+    bp_mask = '0;
+    bp_heads = 0;
+    bp_hits = 0;
+    bp_writes = 0;
     itcm_dma_req = 1'b0;
     itcm_dma_we = 1'b0;
     itcm_dma_addr = '0;
@@ -693,6 +744,8 @@ module tb_fetch;
     if (switches < 20) $fatal(1, "too few primary switches (%0d)", switches);
     $display("switching run: %0d switches, pops %0d %0d %0d %0d", switches, pops[0], pops[1],
              pops[2], pops[3]);
+    if (bp_hits < 100) $fatal(1, "breakpoint flag set on only %0d of %0d heads", bp_hits, bp_heads);
+    $display("breakpoints: %0d writes, flag set on %0d of %0d heads checked", bp_writes, bp_hits, bp_heads);
     $display("TEST PASSED");
     $finish;
   end

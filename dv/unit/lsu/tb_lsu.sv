@@ -91,6 +91,16 @@ module tb_lsu;
   logic [`DKD_CTX_W-1:0] buserr_ctx;
   logic [31:0] buserr_addr;
 
+  // mpu model, one window of granules denied per context and side
+  logic [Ctx-1:0] deny_load = '0;
+  logic [Ctx-1:0] deny_store = '0;
+  logic [31:5] deny_base = '0;
+  logic [31:5] deny_limit = '0;
+  logic [`DKD_MPU_ADDR] mpu_data_addr;
+  wire deny_hit = (mpu_data_addr >= deny_base) && (mpu_data_addr <= deny_limit);
+  wire [Ctx-1:0] mpu_load_fault = deny_hit ? deny_load : '0;
+  wire [Ctx-1:0] mpu_store_fault = deny_hit ? deny_store : '0;
+
   dkd_lsu u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -105,9 +115,9 @@ module tb_lsu;
       .ls_imm           (ls_imm),
       .ls_wdata         (ls_wdata),
       .ls_primary       (ls_primary),
-      .mpu_data_addr    (),
-      .mpu_load_fault   ('0),
-      .mpu_store_fault  ('0),
+      .mpu_data_addr    (mpu_data_addr),
+      .mpu_load_fault   (mpu_load_fault),
+      .mpu_store_fault  (mpu_store_fault),
       .wp_addr          ('0),
       .wp_mask          ('0),
       .wp_load          ('0),
@@ -133,6 +143,7 @@ module tb_lsu;
       .fl_kill_all      (fl_kill_all),
       .fl_kill_young    (fl_kill_young),
       .fl_seq           (fl_seq),
+      .resv_drop        ('0),
       .sb_free_cnt      (sb_free_cnt),
       .sb_empty         (sb_empty),
       .dev_wr_idle      (dev_wr_idle),
@@ -293,6 +304,14 @@ module tb_lsu;
     if (a % size_of(op) != 0) return load_side ? `DKD_EXC_LOAD_MISALIGN : `DKD_EXC_STORE_MISALIGN;
     if (!(in_tcm(a) || in_cache(a) || ((in_sys(a) || in_dev(a)) && !reserved)))
       return load_side ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT;
+    return 0;
+  endfunction
+
+  function automatic bit mpu_denied(int c, logic [4:0] op, logic [31:0] a, bit cmo);
+    bit window = (a[31:5] >= deny_base) && (a[31:5] <= deny_limit);
+    if (cmo) return window && deny_store[c] && op < `DKD_CMO_ALL_FIRST;
+    if (is_load(op)) return window && deny_load[c];
+    if (is_store(op) || op == `DKD_LSU_SC) return window && deny_store[c];
     return 0;
   endfunction
 
@@ -482,9 +501,14 @@ module tb_lsu;
   logic [31:0] r_tval;
   logic [31:0] r_expect;
   logic [Ctx*3-1:0] r_free;
+  logic [31:0] r_want_fault;
+  int unsigned mpu_denials = 0;
 
   task automatic ex(int c, logic [SeqW-1:0] seq, logic [4:0] op, logic [31:0] a,
                     logic [31:0] wd = 0, bit cmo = 0);
+    r_want_fault = fault_of(op, a);
+    if (r_want_fault == 0 && mpu_denied(c, op, a, cmo))
+      r_want_fault = (!cmo && is_load(op)) ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT;
     @(negedge clk);
     ls_valid = 1'b1;
     ls_ctx = 2'(c);
@@ -499,6 +523,8 @@ module tb_lsu;
     @(negedge clk);
     ls_valid = 1'b0;
     if (!ls_ex2_valid) $fatal(1, "no ex2 echo");
+    if (mpu_data_addr !== a[31:5])
+      $fatal(1, "mpu checks %h in ex2 of an access to %h", mpu_data_addr, a);
     r_free  = sb_free_cnt;
     r_done  = ls_ex2_done;
     r_wait  = ls_ex2_wait;
@@ -506,10 +532,11 @@ module tb_lsu;
     r_data  = ls_ex2_rdata;
     r_cause = ls_ex2_cause;
     r_tval  = ls_ex2_tval;
-    if (cmo) begin
+    if (r_want_fault != 0 && mpu_denied(c, op, a, cmo)) mpu_denials++;
+    if (cmo && r_want_fault == 0) begin
       if (!r_done || r_wait || r_fault) $fatal(1, "cmo not completed in ex2");
-    end else if (fault_of(op, a) != 0) begin
-      if (!r_fault || r_done || r_wait || r_cause !== fault_of(op, a) || r_tval !== a)
+    end else if (r_want_fault != 0) begin
+      if (!r_fault || r_done || r_wait || r_cause !== r_want_fault || r_tval !== a)
         $fatal(
             1,
             "op %0d at %h: fault=%b cause=%0d tval=%h, expected cause %0d",
@@ -518,9 +545,7 @@ module tb_lsu;
             r_fault,
             r_cause,
             r_tval,
-            fault_of(
-                op, a
-            )
+            r_want_fault
         );
     end else if (r_fault) begin
       $fatal(1, "op %0d at %h faulted", op, a);
@@ -1053,6 +1078,91 @@ module tb_lsu;
     ex(2, 4, `DKD_LSU_LW, Tcm + 32'h430);
     expect_done("load after the retried load");
     $display("bank loss done");
+
+    // mpu denials, the regions are checked on the ex2 address
+    ex(3, 9, `DKD_LSU_SW, Tcm + 32'h700, 32'h0A0B_0C0D);
+    ex(3, 10, `DKD_LSU_SW, Tcm + 32'h760, 32'h0102_0304);
+    commit(3, 9);
+    commit(3, 10);
+    drain();
+    ex(3, 11, `DKD_LSU_LR, Tcm + 32'h700);
+    expect_done("lr before the denials");
+    commit(3, 11);
+    deny_base = 27'((Tcm + 32'h740) >> 5);
+    deny_limit = 27'((Tcm + 32'h77F) >> 5);
+    deny_store[3] = 1'b1;
+
+    // a denied store takes no entry and never drains, whole word or read-modify-write
+    ex(3, 12, `DKD_LSU_SW, Tcm + 32'h740, 32'hBAD0_0001);
+    @(negedge clk);
+    if (sb_free_cnt[11:9] != 4 || !sb_empty[3]) $fatal(1, "denied store took an entry");
+    ex(3, 12, `DKD_LSU_SB, Tcm + 32'h763, 32'hEE);
+    commit(3, 12);
+    drain();
+    ex(3, 13, `DKD_LSU_LW, Tcm + 32'h740);
+    expect_done("load after a denied word store");
+    ex(3, 14, `DKD_LSU_LW, Tcm + 32'h760);
+    expect_done("load after a denied byte store");
+    check_words(Tcm + 32'h740, 1);
+    check_words(Tcm + 32'h760, 1);
+    commit(3, 13);
+    commit(3, 14);
+
+    // a denied load gets no data, forwarded or read
+    deny_store[3] = 1'b0;
+    ex(3, 15, `DKD_LSU_SW, Tcm + 32'h768, 32'h5555_AAAA);
+    deny_load[3] = 1'b1;
+    ex(3, 0, `DKD_LSU_LW, Tcm + 32'h768);
+    ex(3, 0, `DKD_LSU_LH, Tcm + 32'h742);
+    commit(3, 15);
+    drain();
+
+    // a denied lr sets no reservation, even when its sequence number commits
+    ex(3, 1, `DKD_LSU_LR, Tcm + 32'h750);
+    commit(3, 1);
+    ex(3, 2, `DKD_LSU_SC, Tcm + 32'h700, 32'h5C5C);
+    expect_wait("sc on the reservation older than the denied lr");
+    go(3, `DKD_LSU_SC, Tcm + 32'h700, 32'h5C5C);
+    commit(3, 2);
+
+    // a denied sc waits for nothing and writes nothing
+    deny_load[3] = 1'b0;
+    ex(3, 3, `DKD_LSU_LR, Tcm + 32'h740);
+    expect_done("lr in the window");
+    commit(3, 3);
+    deny_store[3] = 1'b1;
+    ex(3, 4, `DKD_LSU_SC, Tcm + 32'h740, 32'h77);
+    ls_wb_go[3] = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (ls_wb_done[3]) $fatal(1, "denied sc completed at wb");
+    end
+    ls_wb_go[3] = 1'b0;
+    kill(3, 1, 0);
+    drain();
+    ex(3, 4, `DKD_LSU_LW, Tcm + 32'h740);
+    expect_done("load after a denied sc");
+    commit(3, 4);
+
+    // denied device accesses and cache maintenance never leave the unit
+    deny_base = 27'((Dev + 32'h40) >> 5);
+    deny_limit = 27'((Dev + 32'h40) >> 5);
+    deny_load[3] = 1'b1;
+    ex(3, 5, `DKD_LSU_LW, Dev + 32'h44);
+    ex(3, 5, `DKD_LSU_SW, Dev + 32'h48, 32'h1);
+    ex(3, 5, `DKD_CMO_DCLEAN, Dev + 32'h40, 0, 1);
+    commit(3, 5);
+    ls_wb_go[3] = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (dr_valid || dw_valid || ls_wb_done[3]) $fatal(1, "denied device access left the unit");
+    end
+    ls_wb_go[3] = 1'b0;
+    deny_load   = '0;
+    deny_store  = '0;
+    kill(3, 1, 0);
+    if (mpu_denials != 9) $fatal(1, "%0d mpu denials seen, expected 9", mpu_denials);
+    $display("mpu denials done");
 
     // random traffic on the primary and three secondaries, with flushes and dma
     dma_background = 1;

@@ -7,3 +7,4 @@ dv/assert/axi_master_chk.sv
 dv/assert/axi_slave_chk.sv
 dv/assert/apb_slave_chk.sv
 dv/bfm/dkd_bfm_selftest.sv
+dv/unit/bfm/tb_bfm.sv
