@@ -2,6 +2,10 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := test
 
 NPROC ?= $(shell nproc)
+# the top-level testbench is the longest build, so it takes every core
+TOP_NPROC ?= $(shell nproc)
+# simulations run one per core
+TEST_JOBS ?= $(shell nproc)
 BUILD := build
 TOP_F ?= rtl/dkd_top.f
 TOP ?= dkd_top
@@ -17,10 +21,14 @@ YOSYS ?= yosys
 PYTHON ?= python3
 CROSS ?= riscv64-unknown-elf-
 
-# simulation builds, warnings are the lint target's job
+# simulation builds, warnings are the lint target's job. SIM_OPT applies to
+# the code that runs every cycle. The constructors and coverage tables run
+# once, so they are compiled unoptimized, which takes a fraction of the
+# compiler time
 SIM_OPT ?= -O2
 VSIM_FLAGS := --binary --timing --assert -Wno-fatal -I$(INC) -j $(NPROC) \
-	-CFLAGS $(SIM_OPT) --x-assign unique --x-initial unique
+	-MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
+	--x-assign unique --x-initial unique
 
 VLINT_WAIVERS := $(wildcard dv/lint/*.vlt)
 SLANG_WAIVERS := $(shell test -f dv/lint/slang.txt && grep -v '^\#' dv/lint/slang.txt)
@@ -38,9 +46,12 @@ HEX_FILES := $(IMAGES:%=$(BUILD)/tests/%.hex)
 QEMU_LOGS := $(QEMU_IMAGES:%=$(BUILD)/tests/%.qemu.log)
 
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
-UNIT_BINS := $(UNITS:%=$(BUILD)/unit/%/Vtb)
 
-.PHONY: lint test elab coverage images qemu-refs unit-bins top-bin cov-bins mutants mutants-ci clean FORCE
+# the longest builds first, so that make -j starts them before the short ones
+SLOW_UNITS := $(filter fetch dcache lsu merge,$(UNITS))
+ORDERED_UNITS := $(SLOW_UNITS) $(filter-out $(SLOW_UNITS),$(UNITS))
+
+.PHONY: lint test elab coverage coverage-report images qemu-refs unit-bins top-bin cov-bins mutants mutants-ci clean FORCE
 .SECONDARY:
 
 # lint
@@ -71,7 +82,7 @@ elab:
 
 # simulation builds
 
-unit-bins: $(UNIT_BINS)
+unit-bins: $(ORDERED_UNITS:%=$(BUILD)/unit/%/Vtb)
 
 top-bin: $(BUILD)/top/Vtb
 
@@ -89,7 +100,7 @@ $(BUILD)/top/Vtb: FORCE
 	@test -f $(TOP_F) || { echo "$(TOP_F) is missing"; exit 1; }
 	@test -f $(TB_F) || { echo "$(TB_F) is missing"; exit 1; }
 	@echo "verilator: tb_top"
-	@$(VERILATOR) $(VSIM_FLAGS) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
+	@$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_NPROC) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
 		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 		|| { tail -n 40 $(@D)/build.log; echo "build of tb_top failed"; exit 1; }
 
@@ -183,19 +194,35 @@ $(BUILD)/tests/%.hex: $(BUILD)/tests/%.elf $(SCRIPTS)/mkimage.py
 $(BUILD)/tests/%.qemu.log: $(BUILD)/tests/%.elf $(SCRIPTS)/qemu_log.py
 	$(PYTHON) $(SCRIPTS)/qemu_log.py trace $< -o $@
 
-# tests
-
-test:
-	-@$(MAKE) --no-print-directory -k unit-bins top-bin images qemu-refs
-	$(PYTHON) $(SCRIPTS)/run_tests.py --build $(BUILD) --list $(TEST_LIST) --jobs $(NPROC)
-
-# coverage: the same tests on builds with line, branch and cover-point counters.
-# Failing tests are reported by make test, so only the figures decide here
+# tests. With COVERAGE=1 the tests run on the builds with coverage counters,
+# and a later make coverage with COVERAGE=1 reports the counts of that run
+# instead of running every test again
 
 COV_BUILD := $(BUILD)/cov
-COV_FLAGS := --coverage-line --coverage-user
+COV_FLAGS := --coverage-line --coverage-user dv/tb/coverage.vlt
+COVERAGE ?= 0
 
-cov-bins: $(UNITS:%=$(COV_BUILD)/unit/%/Vtb) $(COV_BUILD)/top/Vtb
+# the coverage builds share the program images of the plain ones
+LINK_TESTS = mkdir -p $(COV_BUILD) && ln -sfn ../tests $(COV_BUILD)/tests
+
+ifeq ($(COVERAGE),1)
+TEST_BUILD := $(COV_BUILD)
+TEST_BINS := cov-bins
+else
+TEST_BUILD := $(BUILD)
+TEST_BINS := top-bin unit-bins
+endif
+
+test:
+	-@$(MAKE) --no-print-directory -k $(TEST_BINS) images qemu-refs
+	@rm -rf $(TEST_BUILD)/run
+	@if [ -d $(TEST_BUILD)/unit ]; then find $(TEST_BUILD)/unit -name coverage.dat -delete; fi
+	@$(LINK_TESTS)
+	$(PYTHON) $(SCRIPTS)/run_tests.py --build $(TEST_BUILD) --list $(TEST_LIST) --jobs $(TEST_JOBS)
+
+# coverage: line, branch and cover-point counts of every test, merged
+
+cov-bins: $(COV_BUILD)/top/Vtb $(ORDERED_UNITS:%=$(COV_BUILD)/unit/%/Vtb)
 
 $(COV_BUILD)/unit/%/Vtb: FORCE
 	@rm -f $@
@@ -209,27 +236,40 @@ $(COV_BUILD)/top/Vtb: FORCE
 	@rm -f $@
 	@mkdir -p $(@D)
 	@echo "verilator: tb_top with coverage"
-	@$(VERILATOR) $(VSIM_FLAGS) $(COV_FLAGS) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
+	@$(VERILATOR) $(VSIM_FLAGS) $(COV_FLAGS) -j $(TOP_NPROC) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
 		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 		|| { tail -n 40 $(@D)/build.log; echo "build of tb_top failed"; exit 1; }
 
+# failing tests are reported by make test, so only the figures decide here
+ifeq ($(COVERAGE),1)
+coverage:
+	@test -d $(COV_BUILD)/run || { echo "coverage: no run under $(COV_BUILD), make COVERAGE=1 test first"; exit 1; }
+	$(MAKE) --no-print-directory coverage-report
+else
 coverage: images qemu-refs
 	$(MAKE) --no-print-directory cov-bins
 	@rm -rf $(COV_BUILD)/run
 	@find $(COV_BUILD)/unit -name coverage.dat -delete
-	@ln -sfn ../tests $(COV_BUILD)/tests
-	-$(PYTHON) $(SCRIPTS)/run_tests.py --build $(COV_BUILD) --list $(TEST_LIST) --jobs $(NPROC) > $(COV_BUILD)/runs.log 2>&1
+	@$(LINK_TESTS)
+	-$(PYTHON) $(SCRIPTS)/run_tests.py --build $(COV_BUILD) --list $(TEST_LIST) --jobs $(TEST_JOBS) > $(COV_BUILD)/runs.log 2>&1
 	@tail -n 1 $(COV_BUILD)/runs.log
+	$(MAKE) --no-print-directory coverage-report
+endif
+
+coverage-report:
 	cd $(COV_BUILD) && $(PYTHON) $(CURDIR)/$(SCRIPTS)/coverage.py --waivers $(CURDIR)/dv/coverage_waivers.txt \
-		--cover-points $(CURDIR)/dv/cover_points.txt $$(find unit run -name coverage.dat)
+		--cover-points $(CURDIR)/dv/cover_points.txt --sources $(CURDIR)/$(TOP_F) \
+		$$(find unit run -name coverage.dat)
 
 # mutants, applied to copies under build/mutants
 
 mutants: images
-	$(PYTHON) $(SCRIPTS)/mutants.py run --all
+	@$(LINK_TESTS)
+	$(PYTHON) $(SCRIPTS)/mutants.py run --all --baseline-build $(TEST_BUILD)
 
 mutants-ci: images
-	$(PYTHON) $(SCRIPTS)/mutants.py run --enabled dv/mutants_enabled.txt
+	@$(LINK_TESTS)
+	$(PYTHON) $(SCRIPTS)/mutants.py run --enabled dv/mutants_enabled.txt --baseline-build $(TEST_BUILD)
 
 clean:
 	rm -rf $(BUILD)
@@ -240,6 +280,7 @@ FORCE:
 
 include formal/formal.mk
 include syn/syn.mk
+include dv/gates/gates.mk
 
 .PHONY: model
 model:

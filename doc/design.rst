@@ -33,7 +33,7 @@ Units
      - ``dkd_merge``, ``dkd_scoreboard``, ``dkd_arb``
      - per-slot arbitration, hazards
    * - Pipeline
-     - ``dkd_pipe``, ``dkd_pipe_rd``, ``dkd_pipe_ex1``, ``dkd_pipe_ex2``, ``dkd_opcap``, ``dkd_bypass``, ``dkd_trap``, ``dkd_trap_ctx``
+     - ``dkd_pipe``, ``dkd_pipe_rd``, ``dkd_pipe_ex1``, ``dkd_pipe_ex2``, ``dkd_opcap``, ``dkd_bypass``, ``dkd_trap``, ``dkd_trap_ctx``, ``dkd_trap_commit``
      - RD to WB, operand capture, bypass, commit, flush, traps
    * - Register files
      - ``dkd_regbank``, ``dkd_accbank``
@@ -45,10 +45,10 @@ Units
      - ``dkd_csr``, ``dkd_sched``, ``dkd_sched_rq``, ``dkd_intc``, ``dkd_debug``
      - CSRs, context states and thread operations, interrupts, halt and resume
    * - Load/store
-     - ``dkd_lsu``, ``dkd_dtcm``, ``dkd_stbuf``, ``dkd_dcache``, ``dkd_mshr``
+     - ``dkd_lsu``, ``dkd_lsu_ex``, ``dkd_lsu_resv``, ``dkd_dtcm``, ``dkd_stbuf``, ``dkd_dcache``, ``dkd_dcache_c1``, ``dkd_dcache_c2``, ``dkd_dcache_err``, ``dkd_mshr``
      - D-TCM banks, D-cache, store buffers, device path, LR/SC
    * - Bus interface
-     - ``dkd_axi_master``, ``dkd_axi_slave``, ``dkd_apb_regs``, ``dkd_counters``
+     - ``dkd_axi_master``, ``dkd_axi_master_rd``, ``dkd_axi_master_wr``, ``dkd_axi_slave``, ``dkd_apb_regs``, ``dkd_counters``
      - AXI4 master, AXI4 TCM slave, system registers, counters
    * - Primitives
      - ``dkd_ram_sp``, ``dkd_fifo``
@@ -67,14 +67,18 @@ MG           hazard check, primary issue, per-slot arbitration among secondaries
 RD           register read with write-through, operand capture for split packets
 EX1          ALUs, branch resolution, load/store address and bank request, MAC partial
              products, divider start
-EX2          MAC accumulate, D-TCM data and alignment, store buffer entry, CSR read
+EX2          MAC accumulate, load/store MPU check, D-TCM data and alignment, store buffer
+             entry, CSR read
 WB           commit, register and accumulator writes, traps, retire events
 ============ ===========================================================================
 
 Nothing stalls after MG. An operation issued in cycle t is in RD at t+1, EX1
 at t+2, EX2 at t+3 and WB at t+4, so a packet that issues in one cycle commits
 in one cycle. Operations leave the pipeline early only when a flush kills
-them.
+them. The packets of one context therefore reach WB in the order in which they
+started to issue, each four cycles after its first operation issued, and a
+killed packet never reaches WB. A packet of four nops is passed over in MG, so
+it never issues and never reaches WB.
 
 =============================================== ==================================
 Producer                                        Earliest consumer issue
@@ -266,6 +270,29 @@ Load/store
 Slot 3 is the only memory slot. The address is formed and decoded in EX1, and
 a D-TCM load requests its bank there so that the data arrives in EX2.
 
+The address is registered at the end of EX1, and the MPU regions of the
+context are compared with the registered address in EX2. Before the check an
+access starts only a D-TCM bank read or a D-cache lookup, because neither
+changes state that another context sees. Every other effect waits for the
+check:
+
+=============================== =================================================
+Access                          Effect when the MPU denies it
+=============================== =================================================
+load, LR.W                      The data is discarded and nothing waits at WB.
+store                           The store buffer write is cancelled in EX2, as
+                                for a store killed by a flush there.
+LR.W on the D-TCM               No pending reservation is set.
+SC.W                            Nothing waits at WB, so nothing is written and
+                                the reservation is kept.
+device or system-register load  Nothing waits at WB, so no read is sent.
+CMO by address                  No D-cache operation starts.
+=============================== =================================================
+
+The packet then traps at WB with the cause and ``mtval`` that the instruction
+set gives for an MPU fault. A watchpoint hit is decided in EX1
+and takes the place of the MPU fault.
+
 The D-TCM is four banks interleaved on word address, each 32 KB of 32-bit
 words with seven spare bits per word. The RAM has no write mask, so every
 sub-word write, from a store or from DMA, is a read-modify-write. When a
@@ -279,7 +306,10 @@ pipeline model description says.
 
 Each context has a four-entry store buffer. A store issues only when its
 context has a free entry. It enters the buffer in EX2 as an uncommitted entry,
-becomes drainable when its packet commits and is removed by a flush. The
+becomes drainable when its packet commits and is removed by a flush. The free
+count seen by issue counts a store in EX2 before its MPU check, to keep the
+region compare off the issue path. A denied store therefore holds back a
+younger store of its context for one cycle, which the trap flushes anyway. The
 buffer drains in order. A younger load of the same context takes its data from
 the youngest overlapping entry when that entry covers every byte of the load,
 and waits at WB when entries overlap it only in part. Stores become visible to
@@ -293,11 +323,21 @@ store buffer.
 
 LR.W sets a reservation of its context on a 16-byte granule. A drain of
 another context or a DMA write to that granule clears it, as does every SC.W of
-the context. The reservation is tracked from the bank read of LR.W but takes
-effect only when its packet commits, so an LR.W flushed by an interrupt or a
-halt leaves the context's earlier reservation as it was. SC.W runs from WB when its packet is the oldest of the context,
+the context. LR.W reads its bank in EX1 and sets a pending reservation in EX2, after its
+MPU check. A write to the granule in the cycle of the read or later clears the
+pending reservation. It takes effect only when its packet commits, so an LR.W
+flushed by an interrupt, a halt or its own fault leaves the context's earlier
+reservation as it was. SC.W runs from WB when its packet is the oldest of the context,
 waits for an empty store buffer, and then checks and writes in one bank
 access.
+
+The reservation of a context is also cleared when the context enters a trap
+or an interrupt handler, returns with MRET, starts a thread (TCREATE into a
+free context, or a queued thread at an exit) or has its PC written over the
+debug registers while halted, which is how the host starts a context. A
+program therefore never inherits a reservation it did not take. A debug halt,
+resume or step keeps the reservation, so that a debugger can step through an
+LR.W and SC.W pair.
 
 D-cache
 -------
@@ -335,8 +375,12 @@ buffered store of its own context overlaps it. A store-buffer drain reads in
 C1, compares in C2 and writes its merged word in a later cycle in which no
 refill beat takes the port. Only one store or SC.W is in flight from its C1
 read to its write, and no victim read or CMO step starts while one is in
-flight. The entry leaves the store buffer when the cache is written. Drains
-and loads of the D-cache never use a D-TCM bank, so the primary's timing from
+flight. The entry leaves the store buffer when the cache is written. A drain
+that hits writes in the cycle after its C2, and the next drain can have C1 in
+the cycle after that write, so a store buffer drains into the D-cache at one
+store per three cycles while a committed store waits at its head, every store
+hits and no other request takes C1 (``make test``, ``dcache_drain_rate``).
+Drains and loads of the D-cache never use a D-TCM bank, so the primary's timing from
 the TCMs does not depend on D-cache traffic.
 
 A miss in C2 joins the MSHR that already holds its line. Otherwise it takes a
@@ -359,11 +403,25 @@ in either order. Write-backs use write ID 4 plus the eviction-buffer entry.
 
 A refill whose beats carry an error leaves the line invalid. A load that
 waits on it takes a load access fault (cause 5) with ``mtval`` the load
-address. A drain that waits on it is dropped, and the drop is reported like a
-write-back error. A write-back answered with an error sets the ``BUSERR`` bit
-of the context whose miss or CMO started the write-back, records the line
-address in ``BUSERR_ADDR`` and raises that context's bus-error local
-interrupt.
+address. A drain that waits on it is dropped. The dropped store stays at the
+head of its store buffer until its error is reported, and leaves the buffer in
+the cycle of the report. A write-back answered with an error keeps its
+eviction-buffer entry until its error is reported. The error of a CMO's
+write-back is charged to the context of the CMO. The error of a victim's
+write-back is charged to the context whose miss allocated the MSHR that
+evicted the line, because that miss caused the write-back and the line may
+have been written by any context. Every error sets the ``BUSERR`` bit of its
+context, records its address in ``BUSERR_ADDR`` (the store address of a
+dropped drain, the line address of a write-back) and raises that context's
+bus-error local interrupt.
+
+The cache reports one error per cycle (``err_valid``, ``err_ready``), and the
+load/store unit takes it in every cycle in which no device write error is
+reported. The waiting errors take turns round-robin: the dropped drains of the
+four contexts and the failed write-backs, of which the lowest eviction-buffer
+entry goes first. A waiting error holds its store or its eviction-buffer
+entry, so no error is lost however many meet in one cycle, and a drain of one
+context cannot be dropped again before its last drop is reported.
 
 The CMOs run from WB once the context's store buffer is empty. DCLEAN,
 DFLUSH and DINVAL look up their line and wait while it has an MSHR or an
@@ -371,13 +429,19 @@ unanswered write-back. DCLEAN writes a dirty line back and keeps it valid and
 clean, DFLUSH writes it back and invalidates it, and DINVAL invalidates it and
 drops its data. The operation completes once the write-back has started. A
 write-back reads the line in four cycles after its start, and no store or
-SC.W is served meanwhile. A flushed line stays valid until its last group is
+SC.W is served meanwhile, so the line is written back as it stood in its
+first read cycle. For DCLEAN and DFLUSH that is the cycle of ``rq_done``, and a
+store done from that cycle on is not in the write-back. A victim is read after
+every store to its line, because a later store misses and waits for the
+write-back to be answered. A line of DCLEANALL or DFLUSHALL is read in some
+cycle of the walk. A flushed line stays valid until its last group is
 read, so that no refill takes the way before then. No store or SC.W is
 granted C1 while a CMO is in C2, because the CMO may start a write-back of the
 line that the store would hit. DCLEANALL and DFLUSHALL walk the sets in order, and within a
 set clean or flush each valid way in way order. DINVALALL clears every valid
 and dirty bit in one cycle. FENCE waits, besides its other conditions, until
-every write-back that a CMO of its context started has its response.
+every write-back that a CMO of its context started has its response and, if
+the response was an error, its report.
 
 LR.W on a cacheable line reads through the cache like a load, and its
 reservation is tracked from that read and takes effect at commit as for the
@@ -417,9 +481,11 @@ Port             Dir    Width   Description
 ``cw_ctx``       out    2       its context
 ``cw_addr``      out    28      its granule, address bits 31:4
 ``wb_busy``      out    4       a write-back started by a CMO of the context is unanswered
-``err_valid``    out    1       a write-back error or a dropped drain
-``err_ctx``      out    2       the context whose miss, drain or CMO started it
-``err_addr``     out    32      the line or store address
+                                or its error is not yet reported
+``err_valid``    out    1       a write-back error or a dropped drain waits to be reported
+``err_ready``    in     1       the error is taken in this cycle
+``err_ctx``      out    2       the context charged with it
+``err_addr``     out    32      the line address of a write-back, the store address of a drain
 ``dc_rd_*``      out            refill reads to the AXI master
 ``line_beat_*``  in             refill beats from the AXI master
 ``dc_wb_*``      both           write-backs and their responses
@@ -443,8 +509,20 @@ in F1 and a predicted-taken packet costs no bubble. Each context keeps its own
 global history and eight-entry return stack, repaired on a redirect. An update
 goes to the half that made the prediction.
 
+A BTB tag holds address bit 31 and bits 15:11, which tell every packet of the
+I-TCM apart. Packets of the cacheable region whose addresses differ only in
+bits 30:16 share a tag. A false hit costs a dropped prediction in PB or a
+mispredict, never a wrong result. The two-bit counter read at the lookup
+travels with the packet in its prediction info, and the update counts from
+that value, so the counter table is read only once per cycle. An update of
+the same counter made while the packet was in flight is overwritten.
+
 Each context has a four-packet buffer, written in PB after decode. A
 secondary has prefetched packets in it, but the merge unit sees only the head.
+A buffer entry holds the packet and predicted addresses without their four
+zero low bits, and only the uop fields that the operations of a position can
+use (``dkd_uop_carry.vh``). The decode forces the other fields to zero, and
+the buffer gives them back as zeros.
 
 A context fetches from the I-TCM or from the cacheable region. A fetch from
 any other address, or from a line whose fill failed, yields a fault packet
@@ -566,8 +644,13 @@ on the primary.
 When the ready queue is not empty, no context is free and no context other
 than the primary is running, every context that sleeps in a join on a queued
 thread gets the scheduler local interrupt (code 80), so that software can free
-a context. The trap logic of a context takes this interrupt and a wake one cycle
-after the scheduler raises them. A halt that is due in that cycle is taken
+a context. The scheduler raises the interrupt in the cycle after the first
+cycle in which the condition holds for the context, and the trap logic takes
+it and the wake one cycle later, two cycles after the condition first holds.
+The condition is read from the state registers of that cycle: a context sleeps
+in a join from the cycle after the scheduler step that puts it to sleep, a
+create or an exit has its effect from the cycle in which its packet commits,
+and WFI from the cycle after its commit. A halt that is due in that cycle is taken
 first, and the wake is then dropped. An interrupt routed to a context sleeping in a join wakes it into
 its handler with ``mepc`` at the join packet, so the join is retried on return.
 An interrupt routed to a free context stays pending and is taken only once a
@@ -644,6 +727,16 @@ it halted, once its divide and outstanding loads are done. A PC written while
 halted is where the context resumes, and ``DBG_PC`` reads it back.
 ``DBG_CAUSE`` keeps the cause of the last halt until the next one.
 
+A halt request written to ``DBG_CTRL`` reaches the trap logic of its context
+two cycles after the write, which is the access cycle of an APB write or the
+drain of a core store. A packet that commits up to that cycle retires. From
+the next cycle no packet commits, except a packet at WB whose operation can no
+longer be revoked: a device or system-register load whose read was presented,
+an SC.W that writes, or a thread operation that the scheduler answers in that
+cycle. The halt then flushes every packet that has not committed. An
+interrupt that is due at the same boundary is entered first, as the interface
+description says.
+
 A step of a halted context runs exactly one packet and halts again with cause
 step. A secondary packet that splits across cycles counts as one packet, and a
 packet of four nops, which the merge unit passes over, does not count. No
@@ -658,10 +751,17 @@ issued. Without ``STEPIE`` an interrupt stays pending during the step and is
 taken after the next resume.
 
 Four breakpoints on packet address and two watchpoints on data word address
-are shared by the contexts, each with a context mask. A breakpoint is compared
-with the head packet of its context in MG. The matching packet does not issue,
-and the halt is taken once every older packet of the context has left WB, so
-the PC is the matching packet. A watchpoint on loads, stores or both is
+are shared by the contexts, each with a context mask. Breakpoints are compared
+in the packet buffer, not in MG. Each cycle the buffer of a context compares
+the packet that will be its head in the next cycle, whether it arrives from
+fetch, moves up from behind or stays where it is, and registers the result
+beside the head (``fe_head_bp``). A packet in MG thus carries the compare with
+the breakpoint registers of the cycle before, and a breakpoint write also
+reaches the packets that are already buffered. The register is written one
+cycle before the APB write completes, so every packet that has not issued
+when the write completes sees the new value. The matching packet does not
+issue, and the halt is taken once every older packet of the context has left
+WB, so the PC is the matching packet. A watchpoint on loads, stores or both is
 compared in EX1 with the word address of a load, store, LR.W or SC.W. The hit
 takes the place of any misalignment or access fault of the operation, and the
 context halts when the operation reaches WB, without committing the packet. A

@@ -90,6 +90,22 @@ write response of SLVERR or DECERR to a device write sets the context's bit
 in ``BUSERR``, records the address in ``BUSERR_ADDR`` and raises the
 bus-error local interrupt of that context while the bit is set.
 
+A store to the cacheable region whose line refill ends with an error is
+dropped, and a write-back answered with an error loses the line's data. Both
+are reported like a device write error. A dropped store is charged to its own
+context with its address. A failed write-back is charged with its line address
+to the context whose cache maintenance operation started it, or, for a victim,
+to the context whose miss evicted the line. Every error is reported exactly
+once, one per cycle, with a device write error first in its cycle, and errors
+that meet wait for their turn. Every context's bit is therefore set however
+many errors arrive together, and ``BUSERR_ADDR`` holds the address of the last
+error reported. The dropped stores of one context are reported in program
+order, so when several of them are dropped ``BUSERR_ADDR`` holds the youngest
+one's address unless another error is reported after it. The order of the
+reports of different contexts is free. A dropped store leaves its store buffer
+only when it is reported, so the context's bit is set before its FENCE
+completes.
+
 A device load is sent only when it is the oldest operation of its context,
 the context's store buffer holds no device or system-register store and every
 device write of the context has its response. Once ``arvalid`` is asserted for
@@ -115,9 +131,11 @@ AXI4 slave
 ----------
 
 The slave gives the SoC's DMA access to both TCMs. It accepts INCR, WRAP and
-FIXED bursts of 1 to 256 beats, narrow transfers and any write strobe. Each
-64-bit beat is carried out as one or two 32-bit word accesses, and a word
-whose strobes are all zero is skipped. A partial-word write to either TCM is a
+FIXED bursts of 1 to 256 beats, narrow transfers and any write strobe. A
+burst whose size is wider than the bus (``awsize`` or ``arsize`` above 3) is
+carried out as size 3, eight bytes a beat. Each 64-bit beat is carried out
+as one or two 32-bit word accesses, and a word whose strobes are all zero is
+skipped. A partial-word write to either TCM is a
 read-modify-write of that word. Writes into the I-TCM recompute the valid bit
 stored beside each operation. Responses are OKAY. An address outside both TCM
 ranges answers DECERR, after all the W beats of a write burst have been taken.
@@ -177,12 +195,13 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
      - ``BUSERR``
      - W1C
      - 0
-     - bit c: a device write of context c got an error response
+     - bit c: a device write, a dropped cacheable store or a failed write-back
+       of context c
    * - 0x000C
      - ``BUSERR_ADDR``
      - RO
      - 0
-     - address of the last failed device write
+     - address of the last error reported
    * - 0x0010
      - ``CTX_STATE``
      - RO
@@ -396,7 +415,12 @@ Store of one context and load of another                 the load sees the store
 APB and core access to one system register in one cycle  the core access is served first
 Debug halt and an interrupt for one context              the interrupt entry is taken first if it is due at the
                                                          same boundary, and the halt stops at the handler
+Breakpoint write and a matching packet of a context in   a packet that has not issued when the write completes
+its mask                                                 halts before it commits, with cause breakpoint. One
+                                                         that has issued is not stopped
 LR.W reservation and a DMA or other-context store        the store clears the reservation, and SC.W fails
+LR.W reservation and a trap entry, MRET, thread start    the reservation is cleared, and the next SC.W of the
+or debug PC write of its context                         context fails unless an LR.W comes first
 A write by DMA, the D-cache or another bus master to     fetch keeps returning the old packet until the line is
 cacheable code that the I-cache holds                    replaced or invalidated. Software that writes code
                                                          cleans the D-cache lines it wrote, waits for their

@@ -43,3 +43,10 @@ export TNS_END_PERCENT = 100
 # Hold is repaired to 8 ps rather than to 0, because the routed parasitics left
 # register paths of the AXI slave just under zero at the fast corner.
 export HOLD_SLACK_MARGIN = 8
+
+# The issue outputs of the merge unit are reached from its inputs through the
+# ALU and load/store arbiters in series. Setup is repaired to 30 ps on that unit,
+# because a repair to 0 ps left -9.9 ps after global routing.
+ifeq ($(DKD_BLOCK),dkd_merge)
+export SETUP_SLACK_MARGIN = 30
+endif

@@ -40,6 +40,9 @@ proc dkd_write_summary { file_name } {
     }
   }
 
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+
   set summary [open $file_name w]
   puts $summary "setup_wc [dkd_worst_slack WC max]"
   puts $summary "hold_wc [dkd_worst_slack WC min]"
@@ -49,5 +52,9 @@ proc dkd_write_summary { file_name } {
   puts $summary "macros $macros"
   puts $summary "area [format %.1f [expr {$cell_area + $macro_area}]]"
   puts $summary "cell_area [format %.1f $cell_area]"
+  # no core before the floorplan
+  if { $core_area > 0 } {
+    puts $summary "utilization [format %.1f [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]"
+  }
   close $summary
 }

@@ -1,7 +1,7 @@
 SYN_BUILD ?= build/syn
 SYN_CORES ?= 4
 SYN_TOP ?= dkd_top
-SYN_UNITS ?= dkd_apb_regs dkd_axi_master dkd_axi_slave dkd_merge dkd_fetch dkd_lsu dkd_pipe
+SYN_UNITS ?= dkd_apb_regs dkd_axi_master dkd_axi_slave dkd_merge dkd_sched dkd_fetch dkd_lsu dkd_pipe
 
 SYN_ROOT := $(CURDIR)
 SYN_FILES := $(SYN_BUILD)/files.lst
@@ -15,7 +15,7 @@ syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # report lines that every summary must hold
 SYN_KEYS := setup_wc hold_wc setup_bc hold_bc cells area
-PNR_KEYS := $(SYN_KEYS) drc routed
+PNR_KEYS := $(SYN_KEYS) macros utilization drc routed
 
 syn_check = for key in $(2); do \
 	grep -q "^$$key " $(1) || { echo "$(1): $$key is missing"; exit 1; }; \
@@ -50,7 +50,10 @@ $(SYN_FILES): FORCE
 # synthesis and timing at both corners, one block
 synth: synth-$(SYN_TOP)
 
+# The flow's make rules did not notice an RTL change below an earlier result,
+# so every synthesis starts from an empty block directory.
 synth-%: syn-flow-home $(SYN_FILES)
+	rm -rf $(SYN_BUILD)/$*
 	$(call syn_flow,$*) synth
 	@rm -f $(SYN_BUILD)/$*/summary.txt
 	$(call syn_flow,$*) run RUN_SCRIPT=$(SYN_ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_timing

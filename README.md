@@ -62,7 +62,7 @@ set in the custom opcode space.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
   controller and WFI.
 - A 16-region MPU per context, checked beside the I-TCM read for fetch and in
-  EX1 for loads and stores, with locked regions that bind M mode.
+  EX2 for loads and stores, with locked regions that bind M mode.
 - Debug over APB: halt, resume and packet step per context, four breakpoints
   and two watchpoints, EBREAK halts, register, accumulator and CSR access of a
   halted context, and word access to the TCMs and the bus.
@@ -81,29 +81,54 @@ and the review cases (`doc/design_review.rst`). Software sees the block through
 ## Building and testing
 
 ```
-make lint test elab formal
+make test
 ```
 
-This is the command that CI runs (`.ci/run`), with `-j` set to the number of
-cores, followed by `make mutants-ci`. `make lint` runs Verilator `-Wall` and
-slang on the design, `make test` runs the unit testbenches and the top-level
-tests of `dv/tests/list.txt` against the reference model, and `make elab`
-checks the Yosys elaboration for latches, combinational loops and undriven or
-multiply driven nets. `make formal` fails unless every proof passes, and under
-`-j` it runs the proof files side by side. `make coverage` runs every test
-again on builds with coverage counters and fails below 90% of line or branch
-points or on an unhit cover point. The tools come from Debian and the machine
-image: Verilator 5.052, slang, Yosys, SymbiYosys with ABC and Boolector,
-`gcc-riscv64-unknown-elf` and QEMU.
+runs the unit testbenches and the top-level tests of `dv/tests/list.txt`
+against the reference model and ends with the line `N passed, M failed`.
+`NPROC` sets the compile jobs of each unit testbench build, `TOP_NPROC` those
+of the top-level testbench and `TEST_JOBS` the simulations that run side by
+side, and each defaults to the number of cores. Each top-level test body
+compiles as a function of its own, so the top-level testbench builds in
+parallel compile units (`dv/README.rst`), and it is started before the unit
+testbenches. `make lint` runs
+Verilator `-Wall` and slang on the design, and `make elab` checks the Yosys
+elaboration for latches, combinational loops and undriven or multiply driven
+nets. `make formal` fails unless every proof passes or is listed as known in
+`formal/formal.mk`, and under `-j` it runs the
+proof files side by side. `make coverage` builds every testbench with coverage
+counters, runs every test and fails below 90% of line or branch points, on an
+unhit cover point or on a shipped RTL file without points. The tools come from
+Debian and the machine image: Verilator 5.052, slang, Yosys, SymbiYosys with
+ABC and Boolector, `gcc-riscv64-unknown-elf` and QEMU.
+
+CI runs `bash .ci/run` in a fresh clone. It installs its Debian packages, then
+runs six stages with make's `-j` at the number of cores, and ends with the
+time of each stage and the `N passed, M failed` line of the tests. The test
+stage sets both `-j` and `NPROC` to half the cores (at least 2), because every
+unit testbench build runs `NPROC` compilers and the builds run side by side. It
+exits non-zero when any stage fails. The tests run once, on the builds with
+coverage counters, and the coverage and mutant stages reuse that run and those
+builds.
+
+| Stage | Command | Work |
+| --- | --- | --- |
+| lint | `make lint` | Verilator `-Wall` and slang |
+| test | `make COVERAGE=1 test` | every test on the builds with coverage counters |
+| elab | `make elab` | Yosys elaboration checks |
+| coverage | `make COVERAGE=1 coverage` | figures of the test stage's counts against the targets |
+| formal | `make formal` | every proof |
+| mutants | `make COVERAGE=1 mutants-ci` | the mutants of the units in `dv/mutants_enabled.txt` |
 
 | Target | Work |
 | --- | --- |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test, against `dv/coverage_waivers.txt` and `dv/cover_points.txt` |
-| `make formal` | SymbiYosys proofs of the merge unit and the aging arbiter, one make target per `.sby` file |
+| `make formal` | SymbiYosys proofs of the merge unit, the aging arbiter, the scheduler, the D-cache MSHRs and eviction buffer, the AXI master and the store buffer, one make target per `.sby` file |
 | `make model` | Murphi models of the D-TCM load/store pipeline and of the D-cache messages and port (apt package rumur) |
 | `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
 | `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
 | `make pnr` | layout of each unit with the stock OpenROAD flow |
+| `make gates` | `make synth`, then its netlist in Icarus: reset from unknown state and one program against the reference model |
 
 The full top is past 40,000 cells, so `make pnr` lays it out unit by unit from
 one configuration and one SDC (`syn/`).
@@ -118,31 +143,40 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 168 passed, 0 failed, none listed as known | `make test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 185 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 59,897 cells after flattening | `make lint elab` |
-| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (960 of 963), 99.6% of branch points (1420 of 1426), one line waived | `make coverage` |
-| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 11 of 11 hit (the eleventh, `c_irq_during_step`, read from the same run's counts) | `make coverage` |
+| Lint and elaboration | clean | clean, 60,451 cells after flattening | `make lint elab` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (983 of 986), 99.6% of branch points (1486 of 1492), three waivers | `make COVERAGE=1 coverage` |
+| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 11 of 11 hit, `c_watch_halt` and `c_step` also in top-level tests | `make COVERAGE=1 coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
 | AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
-| Slot utilization, FIR primary and three control secondaries | at least 70% | 92.8% | `make test` (`target_util_mix`) |
+| Slot utilization, FIR primary and three control secondaries | at least 70% | 92.6% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
+| All eight AXI read IDs outstanding at once under backpressure, and primary retire cycles that differ from its run alone | 8, and 0 | 8 in 96 cycles, 0 of 2,015 packets, with the primary's device reads answered at a fixed latency | `make test` (`isolation_reads`) |
 | The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
-| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 39 killed, 1 waived, 15 minutes on 8 cores | `make mutants-ci` |
+| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 38 killed and 1 waived on the final RTL, row 4.03 not finished when the figures were taken | `make COVERAGE=1 mutants-ci` |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
+| Ready queue head is the highest priority and the oldest among equals, a push or pop adds or removes exactly one entry | proved | proved unbounded, four entries | `make formal` |
+| Scheduler: identifiers distinct over contexts and queued threads, a create makes exactly one thread held until its exit, a joiner is answered exactly once, by its target's exit | proved, a bounded proof with its depth | holds to depth 10, two contexts, ready queue of four entries, five-bit identifiers | `make formal` |
+| D-cache: one MSHR per line and per set, one write-back of a line in flight, refill beats into the way and set their MSHR reserved | proved, a bounded proof with its depth | holds to depth 16, two sets and eight tags, whole-cache walks left out | `make formal` |
+| AXI master: a line read ID reused only after its last beat, R beats and B responses to the owner of their ID, a primary device read passed on AR by at most one read already taken and by no later secondary read | proved, a bounded proof with its depth | holds to depth 12 | `make formal` |
+| Store buffer: drain in program order, forwarding from the youngest match, no committed entry lost on a kill | proved | proved unbounded, one context's buffer of four entries | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
-| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 71.7 ps (fetch) to 1383 ps | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 671,604 cells and 36 macros, -158.2 ps (WC, missed), 1189.6 ps (BC) | `make synth` |
+| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 48.9 ps (merge) to 1285.3 ps, the pipeline not yet measured | `make synth-B` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 635,541 cells and 36 macros, 77.5 ps (WC), 1309.9 ps (BC) | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
+| Every block routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | the AXI slave only, see `syn/README.rst` and the known issues | `make pnr` |
+| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | failed: the `memory` program ends with the model's end code after 1,967 cycles and its device write and 15 D-TCM words match, but `s_apb_pready` stays unknown after reset (netlist of the fourth full-top run, not the final RTL) | `make gates-run` |
 
-The latency and progress figures come from a checker bound to the merge unit
+The test figures are from one run of `.ci/run` on the final RTL. The latency
+and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
 operation until it issues, counting the cycles in which its slot kind was free
 to secondaries, asserts that the count never passes 32, and records the first
@@ -160,49 +194,45 @@ found by a test, a proof or by reading.
   allocation and accepts any value of its `tid` CSR. The directed thread tests
   therefore start every thread with TCREATE, and only the random thread
   programs have a context started over APB.
-- The model accepts a scheduler local interrupt entry when the condition held
-  in the last 32 cycles, and puts a context to sleep in a join one packet
-  early, so an entry that comes a few cycles too early or too late is not
-  flagged.
+- The model times a scheduler local interrupt entry to the cycle only when no
+  APB halt, resume, step or primary write came in the 64 cycles before, because
+  it does not see the cycle in which such a write changes a context's state.
+  Near them it accepts an entry when the condition held in the last 32 cycles.
 - The corner case of an exit while a joiner sleeps and the ready queue is full,
   and a join on a halted thread, are covered only by the scheduler's unit
   testbench.
-- A thread started in a freed context inherits that context's LR.W
-  reservation, so an SC.W without an LR.W of its own can succeed.
-- The D-cache serves one store or SC.W at a time, from its read to its write,
-  so drains into the D-cache run at one per three cycles at best.
-- A dropped D-cache drain reported in the same cycle as a D-cache write-back
-  error or as another dropped drain, or a D-cache error that meets a device
-  write error while another D-cache error waits, loses its `BUSERR` bit and
-  address. Drains of several contexts that wait on one failed refill are
-  dropped in one cycle, so all but one of them go unreported. The D-cache unit
-  testbench counts these drops and accepts them.
-- No top-level test resets the complex with D-cache fills and write-backs
-  outstanding, and none injects an error on a write-back. The AXI memory model
-  of the top-level testbench answers reads and writes of an error window alike,
-  so a line in the window never becomes dirty. Both cases are covered only by
-  the D-cache unit testbench.
-- An error on the write-back of a victim sets the `BUSERR` bit of context 0,
-  not that of the context whose miss evicted the line.
+- Drains into the D-cache run at one store per three cycles, as specified and
+  as `dcache_drain_rate` measures, because one store or SC.W is in flight from
+  its read to its write. A context that stores to the cacheable region faster
+  than that waits for free store-buffer entries.
+- The model does not know which context's miss or CMO starts a D-cache
+  write-back. A test that fails a write-back names the context to charge
+  (`+writeback_error_ctx`), and its program lets no other context touch the
+  line's set (`dcache_wb_err`).
+- The model takes `BUSERR_ADDR` to hold the address of the last error in
+  retire order, while the specification leaves the order of the errors of
+  different contexts free. Programs therefore read `BUSERR_ADDR` only after
+  errors of one context, and the reports themselves are compared with the
+  model's, as a set, only in the `buserr` tests.
 - A primary that runs from the cacheable region shares the I-cache, its fills
   and the read address channel with the secondaries and loses a fetch cycle to
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- The cover points `c_watch_halt` and `c_step` are hit only in the system
-  register unit testbench, because the debug unit's checker is not in the
-  top-level testbench.
-- `make coverage` leaves 9 line and branch points unhit after one waiver.
-  Every one of them can be reached by some input, but no test reaches it. They
-  are the size clamp of the AXI slave, because no DMA burst is wider than 64
-  bits, the completion of an operation that waits past write-back in the commit
-  hold of `dkd_trap_ctx.v`, a CMO of a dirty line that cannot start yet and an
-  SC.W whose refill fails in `dkd_dcache.v`, and the default state of an MSHR
-  in `dkd_mshr.v`.
-- `dkd_trap_chk` checks only that the packet in WB is not older than its
-  context's PC, because packets of four nops are passed over before WB. A
-  packet that reaches WB past an ordinary packet of its context is caught only
-  by the comparison of retired packets with the model.
+- Four branch points of the commit hold in `dkd_trap_commit.v` (lines 316, 318
+  and 336) are unhit: the completion of a wait at WB in a cycle that neither
+  commits the packet nor kills the context. The slot-3 operation that waits
+  issues last in its packet, and every cycle that is not quiet kills the
+  context, so reading the RTL suggests that no input reaches them. That is not
+  shown, so they are not waived.
+- `make coverage` leaves five further points unhit besides those four. Two
+  line blocks of `dkd_fetch.v` (lines 95 and 99) and one of `dkd_lsu.v` (line
+  156) are bodies of functions that are called only with constant arguments,
+  so they are evaluated at elaboration and never at run time. The branch at
+  line 94 of `dkd_lsu_resv.v` (an LR.W bank read in the same cycle as another
+  context's drain to its granule) and the else branch at line 363 of
+  `dkd_mshr.v` (a write-back error report that waits a cycle for its turn) can
+  be reached by an input, but no test reaches them.
 - A halt or step of a secondary is taken only once its partly issued packet
   has finished, and that packet needs slots the primary leaves free. A primary
   that takes the same slot every cycle, such as a one-packet loop with a load,
@@ -211,53 +241,85 @@ found by a test, a proof or by reading.
   while the primary fetches from its bank every cycle. The debug tests give
   the primary loops that leave slot 3 and each I-TCM bank free at times, and
   the debug traffic of `isolation_debug` reads D-TCM words only.
-- The step tests split the four-operation packets of a secondary by running it
-  beside a primary that alternates slot pairs, but no test observes that a
-  stepped packet actually issued in two parts.
 - A context keeps at most three AXI read IDs busy at once, so
   `target_irq_sec_miss` reaches five read IDs only because the primary joins
-  the two busy secondaries and misses in both caches itself. No top-level test
-  has more than five read IDs outstanding at once, and all eight are reached
-  only in the AXI master's unit testbench.
-- The model accepts a requested halt after at most six more retired packets,
-  a bound that the specification does not state. A halt that a program
-  requests through the system registers and releases again is not checked at
-  its boundary, because the testbench never sees it.
+  the two busy secondaries and misses in both caches itself. All eight read
+  IDs are outstanding at once only in `isolation_reads`, whose memory model
+  answers the primary's device reads at a fixed latency and never holds
+  `arready` low, because the specification lets a primary device read wait
+  behind a read already presented. Its timing comparison therefore says
+  nothing of a primary whose device reads meet AR backpressure.
+- A halt that a program requests through the system registers and releases
+  again before its store drains is not checked at its boundary, because the
+  model clears the request when the resume commits. The model does not check
+  that a device read which completes after a halt was presented on AXI before
+  the halt reached the trap logic.
 - Debug reads of TCM words are compared with the model only where the tests
   read data of a halted context.
 - The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
   result depends on whether the line was evicted first.
-- The D-cache unit testbench accepts write-back data that the line held at
-  any time in the 256 cycles before the bus took it, because it does not see
-  when the write-back read the line. The memory it compares after each flush
-  of the whole cache is exact.
+- The D-cache unit testbench checks the write-back of a DCLEAN, DFLUSH or
+  victim against the line in the one cycle that the design description gives,
+  but a line of DCLEANALL or DFLUSHALL only against the line as it stood in some
+  single cycle of the walk, because the walk's read cycles are not seen at the
+  ports.
 - The fetch and load/store unit testbenches hold the I-cache and D-cache
   line-read ports idle, so the mutant rows in `dkd_icache.v`, `dkd_dcache.v`
   and `dkd_mshr.v` are run with top-level tests. Each of them rebuilds the
   top-level testbench in `make mutants-ci`, which makes up most of its time.
-- Breakpoints are compared with the head packet in MG, so the compare sits on
-  the primary's issue path. A synthesis of the scheduler, trap unit and merge
-  unit together puts it at -158.3 ps with 500 ps port budgets on both ends. In
-  the full top run it is not among the failing paths.
-- `make pnr` has not passed as a whole. The AXI slave routes and passes its
-  checks (`make pnr-dkd_axi_slave`), the system register block was stopped in
-  detailed routing after 51 minutes, the merge unit as described below, and
-  the other units were not run. The synthesized netlist has not been run in a
-  gate-level test.
-- The full top misses 2500 ps at the WC corner after synthesis by 158.2 ps
-  (`make synth`, second run on the complete design). All 1,369 failing
-  endpoints lie on one path family: the RD stage's operand bypass, the
-  load/store address adder in EX1 and the MPU region compare of the context in
-  the same cycle, into the store buffer entries and the pending access
-  registers of the load/store unit. The MPU check has not been moved out of
-  that cycle. The first run on the complete design missed by 704.6 ps on the
-  scheduler, trap unit and merge path, which registers in the trap unit have
-  since removed. That run was made before the last fetch change, which
-  `make synth-dkd_fetch` times at 71.7 ps of slack on its own.
-- The merge unit's layout (`make pnr-dkd_merge`) was stopped in detailed
-  routing after global routing reported -9.9 ps of setup slack at WC on a path
-  from its inputs to its issue outputs, with 500 ps of each port budget
-  spent outside the unit.
+- Breakpoints are compared in the packet buffers, and MG takes the result from
+  a register (`fe_head_bp`). The synthesis of the scheduler, trap unit and
+  merge unit together, which put the earlier compare in MG at -158.3 ps with
+  500 ps port budgets, has not been run again with the compare moved. In the
+  full-top runs since the move no path passes the compare.
+- `make pnr` has not passed as a whole. Only the AXI slave has a routed and
+  checked layout (`make pnr-dkd_axi_slave`). The AXI master was stopped in
+  detailed routing after passing global routing with positive setup and hold
+  slack, the scheduler in global routing, and the system register block in
+  detailed routing in an earlier run, all for lack of machine time. The
+  system register block has not been laid out since its reduction in size.
+- `dkd_lsu`, `dkd_fetch` and `dkd_pipe` are past 40,000 cells after synthesis
+  and have not been split into submodules or given reduced sizes for layout,
+  so they have not been laid out. `syn/README.rst` gives the split that would
+  fit for the load/store unit.
+- The gate-level run has not passed. On the netlist of the fourth full-top
+  synthesis (`make gates-run` with `GATES_NETLIST` set to it, in Icarus from an
+  unknown state), `s_apb_pready` stays unknown for every cycle after reset,
+  while every other control output is known and the `memory` program reaches
+  the model's end code with matching device writes and D-TCM words. In the RTL
+  `s_apb_pready` is formed from reset flops of the system register block and
+  the debug unit, so the unknown comes from a register that the netlist does
+  not reset or from the pessimism of the cell models; which one has not been
+  found. The run on the netlist of the final RTL has not been made.
+- The merge unit's layout (`make pnr-dkd_merge`) has not been routed. Its
+  issue outputs are reached from its inputs through the scoreboards, the ALU
+  arbiter and the load/store arbiter in the same cycle, with 500 ps of each
+  port budget spent outside the unit, and an earlier run reported -9.9 ps
+  after global routing. With setup repaired to a margin of 30 ps, the run of
+  this release had 27.0 ps of setup slack after the clock tree and was
+  stopped in global routing for lack of time.
+- The proofs of the scheduler, the D-cache and the AXI master are bounded, at
+  depths 10, 16 and 12, because `abc pdr` did not converge on them within
+  minutes. The scheduler proof runs at two contexts with five-bit identifiers,
+  and the D-cache proof on two sets and eight tags without the whole-cache
+  walks (DCLEANALL, DFLUSHALL) and with reset in the first cycle only.
+- A second write-back of one line needs two refills, stores and write-backs
+  of it, far more than the 16 cycles of the D-cache proof, so the rule of one
+  write-back per line is not exercised by the proof, only by the same
+  assertion in the D-cache unit testbench and the top-level tests.
+- The D-cache takes its set and tag from fixed address bits, so
+  `DKD_DC_SET_W` cannot be reduced for a proof. The proof restricts the
+  addresses instead and replaces the RAM wrapper with a model of two tag rows,
+  which leaves the 512 valid and dirty bits in the model and limits the depth.
+- The proofs of the scheduler and the D-cache connect to internal wires by
+  name (`rq_valid` and `rq_tid` of `dkd_sched`, the allocation and valid
+  wires of `dkd_dcache`, the RAM ports of `dkd_dcache_c1`, the state and line
+  registers of `dkd_mshr`). A rename stops the proof with an error until its
+  `.sby` file follows.
+- `merge_iso.sby` and `merge_once.sby` have no cover or reachability task,
+  so a vacuous pass of these two proofs would not be noticed.
+- The AXI master proof lets a write response arrive once its address is
+  accepted, before its data, which is looser than AXI.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
   only, in the merge unit testbench. The proof covers four requesters.
 - The program that enters the other secondaries back to back during one wait
@@ -273,6 +335,10 @@ found by a test, a proof or by reading.
   arrive while its context sleeps in WFI.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
+- Packets of the cacheable region whose addresses differ only in bits 30:16
+  share a BTB tag, and a counter update made while another prediction from the
+  same counter is in flight is lost. Both cost prediction accuracy only, and no
+  test measures the accuracy of cached code that spans more than 64 KB.
 - A D-TCM load of one context that retires within four cycles of another
   context's drain to the same word is accepted with the word from before or
   after that drain, because the testbench does not see the cycle in which the
@@ -284,15 +350,49 @@ found by a test, a proof or by reading.
 - The D-cache models have one way per set and one data value per line, and
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
-- CI runs `make lint test elab formal` and the mutants of the units listed in
-  `dv/mutants_enabled.txt`. `make coverage` is not in CI, because it builds
-  the top-level testbench again with coverage counters and reruns every test.
-  It took 56 minutes here beside other runs, against about 50 minutes for the
-  rest of CI, which would bring CI close to its limit of 120 minutes.
+- The one full `.ci/run` of the final RTL took longer than the half hour it
+  aims at on 8 cores, its test stage alone 60 minutes on a shared machine (see
+  CI stage times). The build order and parallelism changed after it have not
+  been timed in a full run, and no run has been made on 2 cores.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
-- Verilator puts the top-level testbench's test process, with every directed
-  test body, into one coroutine of about 157,000 lines of C++, which gcc needs
-  about 25 minutes to optimize. It sets the length of every top-level build.
-  The mutant copies are therefore built unoptimized.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
+
+## CI stage times
+
+One run of `.ci/run` on the final RTL, on an 8-core machine that also ran a
+full-top synthesis and a gate-level simulation at the time. Its clone predates
+the last build changes below.
+
+| Stage | Time | Result |
+| --- | --- | --- |
+| lint | 38 s | passed |
+| test | 3,571 s | 185 passed, 0 failed |
+| elab | 21 s | passed, 60,451 cells |
+| coverage | 10 s | failed: `dkd_axi_master.v`, instances only since its split, had no point; with the line-0 waiver now in `dv/coverage_waivers.txt` the report of the same data passes |
+| formal | 212 s | every proof passed |
+| mutants | more than 22 min | 38 killed and 1 waived of 40 rows, row 4.03 still running its top-level test when these figures were taken |
+
+The test stage alone missed the half hour that the whole run aims at. Its
+top-level coverage testbench was built last and in four compile groups, the
+largest of them about 17 minutes of gcc, and the simulations ran four at a
+time. The Makefile now starts the top-level testbench first, builds it with one
+compile group per core (`TOP_NPROC`) and runs one simulation per core
+(`TEST_JOBS`). Those changes have not been timed in a full run.
+
+Compiler and simulator CPU times measured while the machine was shared:
+
+| Measurement | CPU time | Make target |
+| --- | --- | --- |
+| Top-level testbench, optimized, before the test bodies were split (one gcc process) | about 24 min | `make top-bin` |
+| Top-level testbench, optimized, test bodies split, constructors optimized (`NPROC=4`) | 16.8 min | `make top-bin` |
+| Top-level testbench, unoptimized, as a mutant copy builds it (`NPROC=4`) | 3.0 min | `make SIM_OPT=-O0 top-bin` |
+| Top-level testbench with coverage, largest of four compile groups | about 17 min | `make COVERAGE=1 test` |
+| 154 top-level tests and 5 unit tests on the coverage builds (`--jobs 3`) | 5.0 min | `make COVERAGE=1 test` |
+
+Summed, a run takes about 25 minutes of CPU for the top-level coverage build,
+35 for the unit coverage builds, 10 for the simulations, 11 for the proofs, 70
+for the mutants (13 unoptimized top-level copies and 27 unit copies) and 2 for
+lint and elaboration, about 155 minutes in all. On a 2-core machine that is an
+estimate of 80 to 90 minutes, inside the 120-minute limit but not by a wide
+margin. It has not been measured on 2 cores.
