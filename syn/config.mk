@@ -44,6 +44,14 @@ export TNS_END_PERCENT = 100
 # register paths of the AXI slave just under zero at the fast corner.
 export HOLD_SLACK_MARGIN = 8
 
+# The system registers left 5.1 ps of hold at BC after detailed routing on
+# short paths inside the interrupt controller, where the routed clock tree
+# has a few ps more skew than the global-route estimate. Hold is repaired to
+# 16 ps on that unit.
+ifeq ($(DKD_BLOCK),dkd_apb_regs)
+export HOLD_SLACK_MARGIN = 16
+endif
+
 # The issue outputs of the merge unit are reached from its inputs through the
 # ALU and load/store arbiters in series. Setup is repaired to 30 ps on that unit,
 # because a repair to 0 ps left -9.9 ps after global routing.
