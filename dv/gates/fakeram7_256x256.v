@@ -8,15 +8,28 @@ module fakeram7_256x256 (
 );
 
   reg [255:0] mem[0:255];
+  integer word;
 
   // rd_out holds between reads and across writes, as in the simulation model
   // of dkd_ram_sp that the RTL tests run with
   always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
+    if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in === 1'b1 && we_in === 1'b0) begin
+      rd_out <= mem[addr_in];
+    end else if (ce_in !== 1'b0) begin
+      // An unknown enable, write enable or address leaves unknown every word
+      // that the access may have written and the read data if it may have
+      // read, because an if statement would quietly take one branch.
+      if (we_in !== 1'b1) begin
+        rd_out <= {256{1'bx}};
+      end
+      if (we_in !== 1'b0 && ^addr_in === 1'bx) begin
+        for (word = 0; word < 256; word = word + 1) begin
+          mem[word] <= {256{1'bx}};
+        end
+      end else if (we_in !== 1'b0) begin
+        mem[addr_in] <= {256{1'bx}};
       end
     end
   end
