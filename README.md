@@ -173,7 +173,7 @@ measured it. The targets are the customer's requirements.
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 635,541 cells and 36 macros, 77.5 ps (WC), 1309.9 ps (BC) | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
 | Every block routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | the AXI slave only, see `syn/README.rst` and the known issues | `make pnr` |
-| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | failed: the `memory` program ends with the model's end code after 1,967 cycles and its device write and 15 D-TCM words match, but `s_apb_pready` stays unknown after reset (netlist of the fourth full-top run, not the final RTL) | `make gates-run` |
+| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL: no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
 and progress figures come from a checker bound to the merge unit
@@ -282,15 +282,11 @@ found by a test, a proof or by reading.
   and have not been split into submodules or given reduced sizes for layout,
   so they have not been laid out. `syn/README.rst` gives the split that would
   fit for the load/store unit.
-- The gate-level run has not passed. On the netlist of the fourth full-top
-  synthesis (`make gates-run` with `GATES_NETLIST` set to it, in Icarus from an
-  unknown state), `s_apb_pready` stays unknown for every cycle after reset,
-  while every other control output is known and the `memory` program reaches
-  the model's end code with matching device writes and D-TCM words. In the RTL
-  `s_apb_pready` is formed from reset flops of the system register block and
-  the debug unit, so the unknown comes from a register that the netlist does
-  not reset or from the pessimism of the cell models; which one has not been
-  found. The run on the netlist of the final RTL has not been made.
+- On the netlist of the fourth full-top synthesis, `s_apb_pready` stayed
+  unknown in every cycle after reset in the gate-level run, while the `memory`
+  program passed. The run on the netlist of the final RTL passes, but that
+  netlist was not kept and the cause was not found. Synthesis and layout,
+  section Gate-level run, lists what the unit netlists showed.
 - The merge unit's layout (`make pnr-dkd_merge`) has not been routed. Its
   issue outputs are reached from its inputs through the scoreboards, the ALU
   arbiter and the load/store arbiter in the same cycle, with 500 ps of each
