@@ -165,7 +165,11 @@ tests measure the remaining time from sampling to the first issue.
 The scoreboard of each context holds the destinations of loads and MAC-unit
 results in RD, of divides until their result is written, and of a load that
 waits at WB. A packet that reads or writes one of them waits. ALU results never
-cause a wait.
+cause a wait. The check takes the packet's register-use mask, in which bit r is
+set when a valid operation reads register r with its read enable or writes it
+with its write enable, and bit 0 is always clear. The packet waits while the
+mask and the pending destinations share a bit. The mask comes from the packet
+buffer, so no register number is decoded in MG.
 
 Register files and bypass
 -------------------------
@@ -522,7 +526,9 @@ secondary has prefetched packets in it, but the merge unit sees only the head.
 A buffer entry holds the packet and predicted addresses without their four
 zero low bits, and only the uop fields that the operations of a position can
 use (``dkd_uop_carry.vh``). The decode forces the other fields to zero, and
-the buffer gives them back as zeros.
+the buffer gives them back as zeros. The register-use mask of the packet is
+formed in PB from the decoded operations and stored in the entry, and the head
+presents it to the merge unit beside the operations (``fe_head_rmask``).
 
 A context fetches from the I-TCM or from the cacheable region. A fetch from
 any other address, or from a line whose fill failed, yields a fault packet

@@ -5,31 +5,33 @@ module dkd_fetch_chk #(
     parameter int NBP = `DKD_DBG_NBP,
     parameter int COUNT_W = 3
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [         C-1:0] fe_head_valid,
-    input logic [      C*32-1:0] fe_head_pc,
-    input logic [         C-1:0] fe_head_bp,
-    input logic [  NBP*28-1:0] bp_addr,
-    input logic [   NBP*C-1:0] bp_mask,
-    input logic [         C-1:0] mg_head_pop,
-    input logic [         C-1:0] fe_redirect_valid,
-    input logic [`DKD_CTX_W-1:0] primary_ctx,
-    input logic                  primary_valid,
-    input logic                  p_fire,
-    input logic                  s_fire,
-    input logic [`DKD_CTX_W-1:0] s_ctx,
-    input logic                  p_f2_busy,
-    input logic [`DKD_CTX_W-1:0] p_f2_ctx,
-    input logic                  p_pb_busy,
-    input logic [`DKD_CTX_W-1:0] p_pb_ctx,
-    input logic                  s_f2_busy,
-    input logic [`DKD_CTX_W-1:0] s_f2_ctx,
-    input logic                  s_pb_busy,
-    input logic [`DKD_CTX_W-1:0] s_pb_ctx,
-    input logic                  p_pb_push,
-    input logic                  s_pb_push,
-    input logic [ C*COUNT_W-1:0] buf_count
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [                      C-1:0] fe_head_valid,
+    input logic [                   C*32-1:0] fe_head_pc,
+    input logic [C*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop,
+    input logic [                   C*32-1:0] fe_head_rmask,
+    input logic [                      C-1:0] fe_head_bp,
+    input logic [                 NBP*28-1:0] bp_addr,
+    input logic [                  NBP*C-1:0] bp_mask,
+    input logic [                      C-1:0] mg_head_pop,
+    input logic [                      C-1:0] fe_redirect_valid,
+    input logic [             `DKD_CTX_W-1:0] primary_ctx,
+    input logic                               primary_valid,
+    input logic                               p_fire,
+    input logic                               s_fire,
+    input logic [             `DKD_CTX_W-1:0] s_ctx,
+    input logic                               p_f2_busy,
+    input logic [             `DKD_CTX_W-1:0] p_f2_ctx,
+    input logic                               p_pb_busy,
+    input logic [             `DKD_CTX_W-1:0] p_pb_ctx,
+    input logic                               s_f2_busy,
+    input logic [             `DKD_CTX_W-1:0] s_f2_ctx,
+    input logic                               s_pb_busy,
+    input logic [             `DKD_CTX_W-1:0] s_pb_ctx,
+    input logic                               p_pb_push,
+    input logic                               s_pb_push,
+    input logic [              C*COUNT_W-1:0] buf_count
 );
 
   // port s never serves the primary, and one context is fetched by one port
@@ -48,6 +50,24 @@ module dkd_fetch_chk #(
     for (int point = 0; point < NBP; point++)
       if (mask[point*C+ctx_index] && addr[point*28+:28] == pc[31:4]) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // registers that the valid ops of a head packet read or write, x0 left out
+  localparam int S = `DKD_NSLOT;
+  localparam int U = `DKD_UOP_W;
+
+  function automatic logic [31:0] packet_uses(logic [S*U-1:0] uops);
+    logic [31:0] uses;
+    uses = '0;
+    for (int pos = 0; pos < S; pos++) begin
+      logic [U-1:0] u;
+      u = uops[pos*U+:U];
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RS1_RE]) uses[u[`DKD_UOP_RS1]] = 1'b1;
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RS2_RE]) uses[u[`DKD_UOP_RS2]] = 1'b1;
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RD_WE]) uses[u[`DKD_UOP_RD]] = 1'b1;
+    end
+    uses[0] = 1'b0;
+    return uses;
   endfunction
 
   // per-context buffer credit
@@ -74,6 +94,11 @@ module dkd_fetch_chk #(
           fe_head_valid[ctx] |-> fe_head_bp[ctx] == bp_match(
           ctx, fe_head_pc[ctx*32+:32], $past(bp_addr), $past(bp_mask)
       ));
+      a_head_rmask :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_head_valid[ctx] |-> fe_head_rmask[ctx*32+:32] == packet_uses(
+          fe_head_uop[ctx*S*U+:S*U]
+      ));
       a_head_aligned :
       assert property (@(posedge clk) disable iff (!rst_n)
           fe_head_valid[ctx] |-> fe_head_pc[ctx*32+:4] == 4'd0);
@@ -87,6 +112,8 @@ bind dkd_fetch dkd_fetch_chk u_fetch_chk (
     .rst_n            (rst_n),
     .fe_head_valid    (fe_head_valid),
     .fe_head_pc       (fe_head_pc),
+    .fe_head_uop      (fe_head_uop),
+    .fe_head_rmask    (fe_head_rmask),
     .fe_head_bp       (fe_head_bp),
     .bp_addr          (bp_addr),
     .bp_mask          (bp_mask),

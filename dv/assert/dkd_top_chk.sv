@@ -95,7 +95,10 @@ module dkd_top_chk (
     input logic                                 primary_valid,
     input logic                 [`DKD_NCTX-1:0] cm_valid,
     input logic      [`DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
-    input logic                 [`DKD_NCTX-1:0] irq_ready
+    input logic                 [`DKD_NCTX-1:0] irq_ready,
+    input logic                 [`DKD_NCTX-1:0] fe_head_valid,
+    input logic [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop,
+    input logic              [`DKD_NCTX*32-1:0] fe_head_rmask
 );
 
   localparam int MAX_DEVICE_READS = 4;
@@ -532,6 +535,27 @@ module dkd_top_chk (
 
   c_irq_during_step: cover property (@(posedge clk) disable iff (!rst_n)
       u_pipe.trap_valid && u_pipe.trap_cause[31] && stepping[u_pipe.trap_ctx]);
+
+  // register-use mask of each head packet, x0 left out
+  function automatic logic [31:0] packet_uses(logic [NSlot*UopW-1:0] uops);
+    logic [31:0] uses;
+    uses = '0;
+    for (int pos = 0; pos < NSlot; pos++) begin
+      logic [UopW-1:0] u;
+      u = uops[pos*UopW+:UopW];
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RS1_RE]) uses[u[`DKD_UOP_RS1]] = 1'b1;
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RS2_RE]) uses[u[`DKD_UOP_RS2]] = 1'b1;
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RD_WE]) uses[u[`DKD_UOP_RD]] = 1'b1;
+    end
+    uses[0] = 1'b0;
+    return uses;
+  endfunction
+
+  for (genvar c = 0; c < NCtx; c++) begin : g_head
+    a_head_rmask: assert property (@(posedge clk) disable iff (!rst_n)
+        fe_head_valid[c] |-> fe_head_rmask[c*32+:32]
+        == packet_uses(fe_head_uop[c*NSlot*UopW+:NSlot*UopW]));
+  end
 
 endmodule
 

@@ -56,6 +56,23 @@ module dkd_merge_iso_prove (
     end
   endfunction
 
+  // registers that the valid ops of a packet read or write, x0 left out
+  function automatic [31:0] make_rmask(input [4*U-1:0] pkt);
+    integer pos;
+    reg [U-1:0] u;
+    reg [31:0] uses;
+    begin
+      uses = 32'd0;
+      for (pos = 0; pos < 4; pos = pos + 1) begin
+        u = pkt[pos*U+:U];
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RS1_RE]) uses = uses | (32'd1 << u[`DKD_UOP_RS1]);
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RS2_RE]) uses = uses | (32'd1 << u[`DKD_UOP_RS2]);
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RD_WE]) uses = uses | (32'd1 << u[`DKD_UOP_RD]);
+      end
+      make_rmask = {uses[31:1], 1'b0};
+    end
+  endfunction
+
   // per copy and context, head and event inputs, shared for the primary context. Heads
   // are free every cycle, which covers every fetch behaviour. Event
   // bits: kill all, kill young, redirect, issue enable, fl_seq, sb_free_cnt, div_busy,
@@ -109,6 +126,7 @@ module dkd_merge_iso_prove (
           .fe_head_valid     ({fresh_valid[m][1], fresh_valid[m][0]}),
           .fe_head_pc        ({C * 32{1'b0}}),
           .fe_head_uop       ({fresh_uop[m][1], fresh_uop[m][0]}),
+          .fe_head_rmask     ({make_rmask(fresh_uop[m][1]), make_rmask(fresh_uop[m][0])}),
           .fe_head_pred_taken({C{1'b0}}),
           .fe_head_pred_pc   ({C * 32{1'b0}}),
           .fe_head_pred_info ({C * PredW{1'b0}}),

@@ -32,6 +32,7 @@ module dkd_merge_once_prove (
   // fetch model: the head holds until it is popped or the buffer is emptied
   reg [C-1:0] head_valid_reg;
   reg [4*U-1:0] head_uop_reg[0:C-1];
+  reg [31:0] head_rmask_reg[0:C-1];
   wire [C-1:0] pop;
   wire [C-1:0] kill = fl_kill_all | fl_kill_young | in_redirect;
 
@@ -64,6 +65,23 @@ module dkd_merge_once_prove (
     end
   endfunction
 
+  // registers that the valid ops of a packet read or write, x0 left out
+  function automatic [31:0] make_rmask(input [4*U-1:0] pkt);
+    integer pos;
+    reg [U-1:0] u;
+    reg [31:0] uses;
+    begin
+      uses = 32'd0;
+      for (pos = 0; pos < 4; pos = pos + 1) begin
+        u = pkt[pos*U+:U];
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RS1_RE]) uses = uses | (32'd1 << u[`DKD_UOP_RS1]);
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RS2_RE]) uses = uses | (32'd1 << u[`DKD_UOP_RS2]);
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RD_WE]) uses = uses | (32'd1 << u[`DKD_UOP_RD]);
+      end
+      make_rmask = {uses[31:1], 1'b0};
+    end
+  endfunction
+
   wire [4*U-1:0] fresh_uop[0:C-1];
   genvar c;
   genvar k;
@@ -76,9 +94,11 @@ module dkd_merge_once_prove (
         if (!rst_n) begin
           head_valid_reg[c] <= 1'b0;
           head_uop_reg[c]   <= {4 * U{1'b0}};
+          head_rmask_reg[c] <= 32'd0;
         end else if (!head_valid_reg[c] || pop[c] || kill[c]) begin
           head_valid_reg[c] <= in_head_valid[c];
           head_uop_reg[c]   <= fresh_uop[c];
+          head_rmask_reg[c] <= make_rmask(fresh_uop[c]);
         end
       end
     end
@@ -108,6 +128,7 @@ module dkd_merge_once_prove (
       .fe_head_valid     (head_valid_reg),
       .fe_head_pc        ({C * 32{1'b0}}),
       .fe_head_uop       ({head_uop_reg[1], head_uop_reg[0]}),
+      .fe_head_rmask     ({head_rmask_reg[1], head_rmask_reg[0]}),
       .fe_head_pred_taken({C{1'b0}}),
       .fe_head_pred_pc   ({C * 32{1'b0}}),
       .fe_head_pred_info ({C * `DKD_PRED_W{1'b0}}),

@@ -8,6 +8,7 @@ module dkd_fetch (
     output wire [                      `DKD_NCTX-1:0] fe_head_valid,
     output wire [                   `DKD_NCTX*32-1:0] fe_head_pc,
     output wire [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop,
+    output wire [                   `DKD_NCTX*32-1:0] fe_head_rmask,
     output wire [                      `DKD_NCTX-1:0] fe_head_pred_taken,
     output wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc,
     output wire [          `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info,
@@ -115,14 +116,36 @@ module dkd_fetch (
     end
   endfunction
 
+  // registers x1..x31 that the valid ops of a packet read or write
+  function automatic [31:1] packet_rmask;
+    input [S*U-1:0] uops;
+    integer pos;
+    reg [31:0] used;
+    // only the valid bit and the register fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [U-1:0] uop;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      used = 32'd0;
+      for (pos = 0; pos < S; pos = pos + 1) begin
+        uop = uops[pos*U+:U];
+        if (uop[`DKD_UOP_V] && uop[`DKD_UOP_RS1_RE]) used = used | (32'd1 << uop[`DKD_UOP_RS1]);
+        if (uop[`DKD_UOP_V] && uop[`DKD_UOP_RS2_RE]) used = used | (32'd1 << uop[`DKD_UOP_RS2]);
+        if (uop[`DKD_UOP_V] && uop[`DKD_UOP_RD_WE]) used = used | (32'd1 << uop[`DKD_UOP_RD]);
+      end
+      packet_rmask = used[31:1];
+    end
+  endfunction
+
   // A buffer entry leaves out the zero low bits of both addresses and the uop fields that a
-  // position never uses.
+  // position never uses, and ends with the register-use mask of its packet without x0.
   localparam integer CarriedW = carried_below(S * U);
   localparam integer BufUopLsb = PktAw;
   localparam integer BufTaken = BufUopLsb + CarriedW;
   localparam integer BufPredLsb = BufTaken + 1;
   localparam integer BufInfoLsb = BufPredLsb + PktAw;
-  localparam integer BufW = BufInfoLsb + `DKD_PRED_W;
+  localparam integer BufMaskLsb = BufInfoLsb + `DKD_PRED_W;
+  localparam integer BufW = BufMaskLsb + 31;
 
   localparam [31:0] ItcmBase = `DKD_ITCM_BASE;
   localparam [31-`DKD_ITCM_AW:0] ItcmTag = ItcmBase[31:`DKD_ITCM_AW];
@@ -597,6 +620,11 @@ module dkd_fetch (
   assign s_pb_entry[BufPredLsb+:PktAw] = s_pb_record[RecPredLsb+4+:PktAw];
   assign s_pb_entry[BufInfoLsb+:`DKD_PRED_W] = s_pb_record[RecInfoLsb+:`DKD_PRED_W];
 
+  // The register-use mask is decoded once per port and stored in the entry. Decoding it from
+  // the next head would put a decoder behind each buffer's read and its late pop select.
+  assign p_pb_entry[BufMaskLsb+:31] = packet_rmask(p_pb_record[RecUopLsb+:S*U]);
+  assign s_pb_entry[BufMaskLsb+:31] = packet_rmask(s_pb_record[RecUopLsb+:S*U]);
+
   genvar uop_bit;
   generate
     for (uop_bit = 0; uop_bit < S * U; uop_bit = uop_bit + 1) begin : g_entry
@@ -662,6 +690,7 @@ module dkd_fetch (
       assign fe_head_pred_taken[ctx] = head[BufTaken];
       assign fe_head_pred_pc[ctx*32+:32] = {head[BufPredLsb+:PktAw], 4'd0};
       assign fe_head_pred_info[ctx*`DKD_PRED_W+:`DKD_PRED_W] = head[BufInfoLsb+:`DKD_PRED_W];
+      assign fe_head_rmask[ctx*32+:32] = {head[BufMaskLsb+:31], 1'b0};
 
       for (uop_bit = 0; uop_bit < S * U; uop_bit = uop_bit + 1) begin : g_uop
         if (Carried[uop_bit]) begin : g_carried

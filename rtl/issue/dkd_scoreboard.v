@@ -4,6 +4,7 @@ module dkd_scoreboard (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire [4*`DKD_UOP_W-1:0] head_uop,
+    input  wire [   `DKD_XLEN-1:0] head_rmask,
     input  wire [             3:0] issue_pos,
     input  wire [  `DKD_SEQ_W-1:0] issue_seq,
     input  wire                    kill_all,
@@ -39,7 +40,6 @@ module dkd_scoreboard (
   wire [3:0] op_late;
   wire [3:0] op_div;
   wire [3:0] op_store;
-  wire [3:0] op_hazard;
   wire [NReg-1:0] pos_late_mask[0:3];
   wire [NReg-1:0] pos_div_mask[0:3];
   wire [NReg-1:0] busy = (rd_late_reg | ex1_div_dst_reg | wb_busy) & ~{{(NReg - 1) {1'b0}}, 1'b1};
@@ -47,15 +47,13 @@ module dkd_scoreboard (
   genvar k;
   generate
     for (k = 0; k < 4; k = k + 1) begin : g_pos
-      // immediate, acc and serial fields do not matter here
+      // source, immediate, acc and serial fields do not matter here
       /* verilator lint_off UNUSEDSIGNAL */
       wire [U-1:0] uop = head_uop[k*U+:U];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [`DKD_FU_W-1:0] fu = uop[`DKD_UOP_FU];
       wire [`DKD_OP_W-1:0] op = uop[`DKD_UOP_OP];
       wire [4:0] rd = uop[`DKD_UOP_RD];
-      wire [4:0] rs1 = uop[`DKD_UOP_RS1];
-      wire [4:0] rs2 = uop[`DKD_UOP_RS2];
       wire rd_we = uop[`DKD_UOP_RD_WE];
       wire is_load = (fu == `DKD_FU_LSU) && (op == `DKD_LSU_LB || op ==
       `DKD_LSU_LH
@@ -70,15 +68,14 @@ module dkd_scoreboard (
                         && (fu == `DKD_FU_MUL || fu == `DKD_FU_DIV || is_load || is_acc_read);
       assign op_store[k] = op_valid[k] && (fu == `DKD_FU_LSU)
                          && (op == `DKD_LSU_SB || op == `DKD_LSU_SH || op == `DKD_LSU_SW);
-      assign op_hazard[k] = op_valid[k] && ((uop[`DKD_UOP_RS1_RE] && busy[rs1])
-                                         || (uop[`DKD_UOP_RS2_RE] && busy[rs2])
-                                         || (rd_we && busy[rd]));
       assign pos_late_mask[k] = (issue_pos[k] && op_late[k]) ? rd_onehot : {NReg{1'b0}};
       assign pos_div_mask[k] = (issue_pos[k] && op_div[k] && rd_we) ? rd_onehot : {NReg{1'b0}};
     end
   endgenerate
 
-  assign ops_ready = (op_hazard == 4'b0000);
+  // The head packet's register-use mask is registered in fetch, which keeps the register
+  // lookups out of the issue cycle.
+  assign ops_ready = ~|(busy & head_rmask);
   assign has_store = |op_store;
   assign has_div = |op_div;
   assign issued_prev = rd_valid_reg;

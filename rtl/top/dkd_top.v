@@ -92,6 +92,7 @@ module dkd_top (
   wire [                   `DKD_NCTX*32-1:0] fe_head_pc;
   wire [                      `DKD_NCTX-1:0] fe_head_bp;
   wire [`DKD_NCTX*`DKD_NSLOT*`DKD_UOP_W-1:0] fe_head_uop;
+  wire [                   `DKD_NCTX*32-1:0] fe_head_rmask;
   wire [                      `DKD_NCTX-1:0] fe_head_pred_taken;
   wire [                   `DKD_NCTX*32-1:0] fe_head_pred_pc;
   wire [          `DKD_NCTX*`DKD_PRED_W-1:0] fe_head_pred_info;
@@ -354,6 +355,7 @@ module dkd_top (
       .fe_head_valid     (fe_head_valid),
       .fe_head_pc        (fe_head_pc),
       .fe_head_uop       (fe_head_uop),
+      .fe_head_rmask     (fe_head_rmask),
       .fe_head_pred_taken(fe_head_pred_taken),
       .fe_head_pred_pc   (fe_head_pred_pc),
       .fe_head_pred_info (fe_head_pred_info),
@@ -405,6 +407,7 @@ module dkd_top (
       .fe_head_valid     (fe_head_valid),
       .fe_head_pc        (fe_head_pc),
       .fe_head_uop       (fe_head_uop),
+      .fe_head_rmask     (fe_head_rmask),
       .fe_head_pred_taken(fe_head_pred_taken),
       .fe_head_pred_pc   (fe_head_pred_pc),
       .fe_head_pred_info (fe_head_pred_info),

@@ -47,6 +47,7 @@ module tb_fetch;
   logic [C-1:0] fe_head_valid;
   logic [C*32-1:0] fe_head_pc;
   logic [C*S*U-1:0] fe_head_uop;
+  logic [C*32-1:0] fe_head_rmask;
   logic [C-1:0] fe_head_pred_taken;
   logic [C*32-1:0] fe_head_pred_pc;
   logic [C*PW-1:0] fe_head_pred_info;
@@ -84,6 +85,7 @@ module tb_fetch;
       .fe_head_valid     (fe_head_valid),
       .fe_head_pc        (fe_head_pc),
       .fe_head_uop       (fe_head_uop),
+      .fe_head_rmask     (fe_head_rmask),
       .fe_head_pred_taken(fe_head_pred_taken),
       .fe_head_pred_pc   (fe_head_pred_pc),
       .fe_head_pred_info (fe_head_pred_info),

@@ -29,6 +29,7 @@ module tb_merge;
   logic [      C-1:0] fe_head_valid     [NI];
   logic [   C*32-1:0] fe_head_pc        [NI];
   logic [  C*4*U-1:0] fe_head_uop       [NI];
+  logic [   C*32-1:0] fe_head_rmask     [NI];
   logic [      C-1:0] fe_head_pred_taken[NI];
   logic [   C*32-1:0] fe_head_pred_pc   [NI];
   logic [C*PredW-1:0] fe_head_pred_info [NI];
@@ -71,6 +72,7 @@ module tb_merge;
         .fe_head_valid     (fe_head_valid[gi]),
         .fe_head_pc        (fe_head_pc[gi]),
         .fe_head_uop       (fe_head_uop[gi]),
+        .fe_head_rmask     (fe_head_rmask[gi]),
         .fe_head_pred_taken(fe_head_pred_taken[gi]),
         .fe_head_pred_pc   (fe_head_pred_pc[gi]),
         .fe_head_pred_info (fe_head_pred_info[gi]),
@@ -242,6 +244,21 @@ module tb_merge;
     return m;
   endfunction
 
+  // registers that the valid ops of a head read or write, as fetch registers them
+  function automatic logic [31:0] head_rmask(int i, int c);
+    logic [31:0] m;
+    logic [U-1:0] u;
+    m = '0;
+    for (int k = 0; k < 4; k++) begin
+      u = huop[i][c][k];
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RS1_RE]) m[u[`DKD_UOP_RS1]] = 1'b1;
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RS2_RE]) m[u[`DKD_UOP_RS2]] = 1'b1;
+      if (u[`DKD_UOP_V] && u[`DKD_UOP_RD_WE]) m[u[`DKD_UOP_RD]] = 1'b1;
+    end
+    m[0] = 1'b0;
+    return m;
+  endfunction
+
   function automatic logic young(logic [SeqW-1:0] s, logic [SeqW-1:0] ref_seq);
     logic [SeqW-1:0] d;
     d = s - ref_seq;
@@ -408,6 +425,7 @@ module tb_merge;
       fe_head_valid[i][c] <= hv[i][c];
       fe_head_pc[i][c*32+:32] <= hpc[i][c];
       for (int k = 0; k < 4; k++) fe_head_uop[i][(c*4+k)*U+:U] <= huop[i][c][k];
+      fe_head_rmask[i][c*32+:32] <= head_rmask(i, c);
       fe_head_pred_taken[i][c] <= hpt[i][c];
       fe_head_pred_pc[i][c*32+:32] <= hppc[i][c];
       fe_head_pred_info[i][c*PredW+:PredW] <= hpinfo[i][c];
