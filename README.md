@@ -169,7 +169,7 @@ measured it. The targets are the customer's requirements.
 | Store buffer: drain in program order, forwarding from the youngest match, no committed entry lost on a kill | proved | proved unbounded, one context's buffer of four entries | `make formal` |
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
-| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 48.9 ps (merge) to 1285.3 ps, the pipeline not yet measured | `make synth-B` |
+| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1285.3 ps, the pipeline not yet measured | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 635,541 cells and 36 macros, 77.5 ps (WC), 1309.9 ps (BC) | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
 | Every block routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | the AXI slave only, see `syn/README.rst` and the known issues | `make pnr` |
@@ -295,9 +295,12 @@ found by a test, a proof or by reading.
   issue outputs are reached from its inputs through the scoreboards, the ALU
   arbiter and the load/store arbiter in the same cycle, with 500 ps of each
   port budget spent outside the unit, and an earlier run reported -9.9 ps
-  after global routing. With setup repaired to a margin of 30 ps, the run of
-  this release had 27.0 ps of setup slack after the clock tree and was
-  stopped in global routing for lack of time.
+  after global routing. With setup repaired to a margin of 30 ps, a later run
+  had 27.0 ps of setup slack after the clock tree and was stopped in global
+  routing for lack of time. Both runs were made before the scoreboards took
+  the register-use mask of each head packet from the packet buffer, which
+  raised the setup slack after synthesis from 48.9 ps to 142.5 ps
+  (`make synth-dkd_merge`). The layout has not been run since.
 - The proofs of the scheduler, the D-cache and the AXI master are bounded, at
   depths 10, 16 and 12, because `abc pdr` did not converge on them within
   minutes. The scheduler proof runs at two contexts with five-bit identifiers,
