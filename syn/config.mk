@@ -58,3 +58,9 @@ endif
 ifeq ($(DKD_BLOCK),dkd_merge)
 export SETUP_SLACK_MARGIN = 30
 endif
+
+# The merge unit has 2,414 ports for 11,000 cells, more than the die edge of
+# a 40% utilization holds at two tracks per pin, so its core is made larger.
+ifeq ($(DKD_BLOCK),dkd_merge)
+export CORE_UTILIZATION = 30
+endif
