@@ -1,7 +1,14 @@
 SYN_BUILD ?= build/syn
 SYN_CORES ?= 4
 SYN_TOP ?= dkd_top
-SYN_UNITS ?= dkd_apb_regs dkd_axi_master dkd_axi_slave dkd_merge dkd_sched dkd_fetch dkd_lsu dkd_pipe
+# Units past 40,000 cells are laid out as their submodules. One layout serves
+# every instance of a module, and the glue logic of a unit between its
+# submodules is not laid out on its own.
+PNR_LSU := dkd_dcache dkd_dtcm dkd_stbuf dkd_lsu_ex dkd_lsu_io dkd_lsu_resv dkd_lsu_wait
+PNR_FETCH := dkd_bpred dkd_icache dkd_itcm dkd_pktbuf dkd_fetch_port
+PNR_PIPE := dkd_regbank dkd_opcap dkd_mpu dkd_mac dkd_div dkd_pipe_ex1 dkd_pipe_ex2 dkd_trap
+PNR_BLOCKS ?= dkd_apb_regs dkd_axi_master dkd_axi_slave dkd_merge dkd_sched \
+	$(PNR_LSU) $(PNR_FETCH) $(PNR_PIPE)
 
 SYN_ROOT := $(CURDIR)
 SYN_FILES := $(SYN_BUILD)/files.lst
@@ -62,7 +69,7 @@ synth-%: syn-flow-home $(SYN_FILES)
 	@if $(call syn_negative,$(SYN_BUILD)/$*/summary.txt) > /dev/null; then echo "$*: negative slack, see $(SYN_BUILD)/$*/timing.txt"; fi
 
 # layout unit by unit, to routed and checked
-pnr: $(SYN_UNITS:%=pnr-%)
+pnr: $(PNR_BLOCKS:%=pnr-%)
 
 pnr-%: syn-flow-home $(SYN_FILES)
 	$(call syn_flow,$*) route
