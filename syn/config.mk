@@ -44,6 +44,14 @@ export TNS_END_PERCENT = 100
 # register paths of the AXI slave just under zero at the fast corner.
 export HOLD_SLACK_MARGIN = 8
 
+# The blocks that hold fakeram7 macros left up to 26 ps of hold at BC after
+# detailed routing at the macro data pins, whose library hold time is 50 ps,
+# because the routed wires to the macros are faster than the global-route
+# estimate. Hold is repaired to 40 ps in those blocks.
+ifneq ($(filter dkd_itcm dkd_dtcm dkd_icache dkd_dcache,$(DKD_BLOCK)),)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # The system registers left 5.1 ps of hold at BC after detailed routing on
 # short paths inside the interrupt controller, where the routed clock tree
 # has a few ps more skew than the global-route estimate. Hold is repaired to
