@@ -170,7 +170,7 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1285.3 ps, the pipeline not yet measured | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 635,541 cells and 36 macros, 77.5 ps (WC), 1309.9 ps (BC) | `make synth` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 637,800 cells and 36 macros, 86.9 ps (WC), 1304.1 ps (BC) | `make synth` |
 | Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
 | Every block routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | the AXI slave only, see `syn/README.rst` and the known issues | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL: no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
