@@ -1,9 +1,10 @@
 SHELL := /bin/bash
 .DEFAULT_GOAL := test
 
+# compile jobs of each testbench build when make runs without -j. Under make
+# -j the compilers of every build share the job slots of that make instead
 NPROC ?= $(shell nproc)
-# the top-level testbench is the longest build, so it takes every core
-TOP_NPROC ?= $(shell nproc)
+TOP_NPROC ?= $(NPROC)
 # simulations run one per core
 TEST_JOBS ?= $(shell nproc)
 BUILD := build
@@ -22,13 +23,34 @@ PYTHON ?= python3
 CROSS ?= riscv64-unknown-elf-
 
 # simulation builds, warnings are the lint target's job. SIM_OPT applies to
-# the code that runs every cycle. The constructors and coverage tables run
-# once, so they are compiled unoptimized, which takes a fraction of the
-# compiler time
-SIM_OPT ?= -O2
-VSIM_FLAGS := --binary --timing --assert -Wno-fatal -I$(INC) -j $(NPROC) \
-	-MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
-	--x-assign unique --x-initial unique
+# the code that runs every cycle. At -O2 gcc spends minutes on each of the
+# largest evaluation functions, and the tests run no faster than at -O1. The
+# constructors, coverage tables and initial processes are compiled
+# unoptimized, which takes a fraction of the compiler time
+SIM_OPT ?= -O1
+VERILATOR_FLAGS ?=
+VSIM_FLAGS := --main --exe --timing --assert -Wno-fatal -I$(INC) --output-groups 0 \
+	--x-assign unique --x-initial unique $(VERILATOR_FLAGS)
+
+# verilate, move the initial processes to the unoptimized classes, compile.
+# The compilers join the job slots of make -j, or run NPROC at a time
+SIM_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(1))
+
+# with ccache installed, a compile seen before in this tree or in a mutant
+# copy of it, such as the verilator runtime of every build, is not repeated
+OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+
+define VERILATE
+@rm -f $@
+@mkdir -p $(@D)
+@echo "verilator: $(2)"
++@{ $(VERILATOR) $(VSIM_FLAGS) $(1) --top-module $(2) -Mdir $(@D) -o Vtb \
+	&& $(PYTHON) $(SCRIPTS)/cold_classes.py $(@D)/V$(2)_classes.mk \
+	&& $(MAKE) --no-print-directory -C $(@D) -f V$(2).mk $(call SIM_JOBS,$(3)) \
+		OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE) Vtb; } > $(@D)/build.log 2>&1 \
+	|| { tail -n 40 $(@D)/build.log; echo "build of $(2) failed"; exit 1; }
+endef
 
 VLINT_WAIVERS := $(wildcard dv/lint/*.vlt)
 SLANG_WAIVERS := $(shell test -f dv/lint/slang.txt && grep -v '^\#' dv/lint/slang.txt)
@@ -87,22 +109,12 @@ unit-bins: $(ORDERED_UNITS:%=$(BUILD)/unit/%/Vtb)
 top-bin: $(BUILD)/top/Vtb
 
 $(BUILD)/unit/%/Vtb: FORCE
-	@rm -f $@
-	@mkdir -p $(@D)
-	@echo "verilator: tb_$*"
-	@$(VERILATOR) $(VSIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-		|| { tail -n 40 $(@D)/build.log; echo "build of tb_$* failed"; exit 1; }
+	$(call VERILATE,-j $(NPROC) -f dv/unit/$*/files.f,tb_$*,$(NPROC))
 
 $(BUILD)/top/Vtb: FORCE
-	@rm -f $@
-	@mkdir -p $(@D)
 	@test -f $(TOP_F) || { echo "$(TOP_F) is missing"; exit 1; }
 	@test -f $(TB_F) || { echo "$(TB_F) is missing"; exit 1; }
-	@echo "verilator: tb_top"
-	@$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_NPROC) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
-		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-		|| { tail -n 40 $(@D)/build.log; echo "build of tb_top failed"; exit 1; }
+	$(call VERILATE,-j $(TOP_NPROC) -f $(TOP_F) -f $(TB_F),tb_top,$(TOP_NPROC))
 
 # program images
 
@@ -225,20 +237,12 @@ test:
 cov-bins: $(COV_BUILD)/top/Vtb $(ORDERED_UNITS:%=$(COV_BUILD)/unit/%/Vtb)
 
 $(COV_BUILD)/unit/%/Vtb: FORCE
-	@rm -f $@
-	@mkdir -p $(@D)
-	@echo "verilator: tb_$* with coverage"
-	@$(VERILATOR) $(VSIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-		|| { tail -n 40 $(@D)/build.log; echo "build of tb_$* failed"; exit 1; }
+	$(call VERILATE,-j $(NPROC) $(COV_FLAGS) -f dv/unit/$*/files.f,tb_$*,$(NPROC))
 
 $(COV_BUILD)/top/Vtb: FORCE
-	@rm -f $@
-	@mkdir -p $(@D)
-	@echo "verilator: tb_top with coverage"
-	@$(VERILATOR) $(VSIM_FLAGS) $(COV_FLAGS) -j $(TOP_NPROC) -f $(TOP_F) -f $(TB_F) --top-module tb_top \
-		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-		|| { tail -n 40 $(@D)/build.log; echo "build of tb_top failed"; exit 1; }
+	@test -f $(TOP_F) || { echo "$(TOP_F) is missing"; exit 1; }
+	@test -f $(TB_F) || { echo "$(TB_F) is missing"; exit 1; }
+	$(call VERILATE,-j $(TOP_NPROC) $(COV_FLAGS) -f $(TOP_F) -f $(TB_F),tb_top,$(TOP_NPROC))
 
 # failing tests are reported by make test, so only the figures decide here
 ifeq ($(COVERAGE),1)

@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -23,7 +24,7 @@ COLUMNS = ["id", "unit", "kind", "location", "operator", "old", "new", "test", "
 HEADER = ["ID", "Unit", "Kind", "Location", "Operator", "Old text", "New text", "Test", "Result"]
 WAIVED = "waived:"
 MAX_WAIVED = 2
-MUTANT_OPT = "-O0"
+COPY_FLAGS = "-fno-dfg"
 CONTROL = re.compile(r"(valid|ready|_en|_we|req|gnt|state|busy|kill|flush|hold|stall|pop|push|"
                      r"full|empty|ack|sel|go|done|wait|trap|irq|halt|start|pend|last|first|hit|"
                      r"issue|commit|grant)\w*\b")
@@ -227,31 +228,52 @@ def draw(args):
     print(f"drew {len(picked)} mutants into {os.path.relpath(TABLE, ROOT)}")
 
 
-# each row runs on its own copy of the repository under build/mutants
-def run_row(row, tests, timeout, baselines, build_jobs, baseline_build):
-    tree = os.path.join(WORK, row["id"])
+# each row runs on its own copy of the repository under build/mutants. The
+# copies share the compiler cache of the tree, so a row compiles only the
+# files that its mutant changes, as long as the class header is that of the
+# unmutated testbench. Verilator's DFG pass renames its temporaries after a
+# change to the logic, and so the copies are built without it. Make variables
+# of a calling make are dropped, so that NPROC sets the compile jobs
+def copy_tree(name):
+    def ignore(directory, names):
+        # proof outputs beside the .sby files are left behind
+        skipped = {".git", "build", "__pycache__"}
+        if os.path.dirname(os.path.relpath(directory, ROOT)) == "formal":
+            skipped |= {name for name in names if os.path.isdir(os.path.join(directory, name)) or name.endswith(".log")}
+        return skipped & set(names)
+
+    tree = os.path.join(WORK, name)
     shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+    shutil.copytree(ROOT, tree, ignore=ignore)
+    return tree
+
+
+def make_copy(tree, build_jobs, targets):
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment["CCACHE_DIR"] = os.path.join(ROOT, "build", "ccache")
+    return subprocess.run(["make", "-C", tree, "--no-print-directory", f"NPROC={build_jobs}",
+                           f"TOP_NPROC={build_jobs}", f"VERILATOR_FLAGS={COPY_FLAGS}"] + targets,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, env=environment)
+
+
+def run_row(row, tests, timeout, baselines, build_jobs, baseline_build):
+    started = time.monotonic()
+    tree = copy_tree(row["id"])
     path, _, number = row["location"].rpartition(":")
     target = os.path.join(tree, path)
     lines = open(target).read().split("\n") if os.path.isfile(target) else []
     index = int(number) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        return row, "line gone", "the old text is no longer at this line"
+        return row, "line gone", "the old text is no longer at this line", time.monotonic() - started
     lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
     if baselines.get(row["test"]) != "passed":
-        return row, "not run", f"test {row['test']} fails without the mutant"
+        return row, "not run", f"test {row['test']} fails without the mutant", time.monotonic() - started
     unit = row["test"][5:] if row["test"].startswith("unit/") else None
-    # a mutant copy is built unoptimized, the top-level testbench in about 3 cpu minutes against 17
-    # at -O2, because its one test is short. The simulated cycles are the same
-    made = subprocess.run(["make", "-C", tree, "--no-print-directory", f"NPROC={build_jobs}",
-                           f"TOP_NPROC={build_jobs}", f"SIM_OPT={MUTANT_OPT}"]
-                          + [f"build/unit/{unit}/Vtb" if unit else "build/top/Vtb"],
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    made = make_copy(tree, build_jobs, [f"build/unit/{unit}/Vtb" if unit else "build/top/Vtb"])
     if made.returncode != 0:
-        return row, "build error", (made.stdout.strip().splitlines() or [""])[-1]
+        return row, "build error", (made.stdout.strip().splitlines() or [""])[-1], time.monotonic() - started
     if unit:
         passed, reason = run_tests.run_unit(os.path.join(tree, "build"), unit, timeout)
     else:
@@ -259,8 +281,8 @@ def run_row(row, tests, timeout, baselines, build_jobs, baseline_build):
                                            binary=os.path.join(tree, "build", "top", "Vtb"),
                                            run_root=os.path.join(tree, "run"))
     if not passed and reason.startswith("wall-clock"):
-        return row, "time-out", reason
-    return row, "survived" if passed else "killed", reason
+        return row, "time-out", reason, time.monotonic() - started
+    return row, "survived" if passed else "killed", reason, time.monotonic() - started
 
 
 def run(args):
@@ -274,7 +296,9 @@ def run(args):
     if not rows:
         sys.exit("no mutant selected")
     tests = {test.name: test for test in run_tests.parse_list(os.path.join(ROOT, "dv", "tests", "list.txt"))}
-    build_jobs = args.nproc or max(1, (os.cpu_count() or 2) // args.jobs)
+    cores = len(os.sched_getaffinity(0))
+    jobs = args.jobs or cores
+    build_jobs = args.nproc or max(1, cores // jobs)
 
     # every test must first pass on the unmutated rtl, built by the product makefile. The
     # coverage builds serve as well, so that ci needs no second build of the testbenches
@@ -290,28 +314,43 @@ def run(args):
     stale = [b for b in binaries if not os.path.isfile(os.path.join(ROOT, b))
              or os.path.getmtime(os.path.join(ROOT, b)) < max(sources)]
     if stale:
-        subprocess.run(["make", "-C", ROOT, "--no-print-directory", "-k", f"NPROC={build_jobs}",
-                        f"TOP_NPROC={build_jobs}"] + stale)
-    baselines = {}
-    for test in needed:
+        subprocess.run(["make", "-C", ROOT, "--no-print-directory", "-k", f"NPROC={cores}",
+                        f"TOP_NPROC={cores}"] + stale)
+
+    def baseline(test):
         if test.startswith("unit/"):
-            passed, reason = run_tests.run_unit(baseline_build, test[5:], args.timeout)
-        else:
-            passed, reason = run_tests.run_top(baseline_build, tests[test], args.timeout,
-                                               run_root=os.path.join(WORK, "baseline"))
-        baselines[test] = "passed" if passed else "failed"
-        print(f"baseline {test}: {baselines[test]} ({reason})", flush=True)
+            return run_tests.run_unit(baseline_build, test[5:], args.timeout)
+        return run_tests.run_top(baseline_build, tests[test], args.timeout,
+                                 run_root=os.path.join(WORK, "baseline"))
+
+    baselines = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=cores) as pool:
+        for test, (passed, reason) in zip(needed, pool.map(baseline, needed)):
+            baselines[test] = "passed" if passed else "failed"
+            print(f"baseline {test}: {baselines[test]} ({reason})", flush=True)
     if args.baseline_only:
         return 0 if all(state == "passed" for state in baselines.values()) else 1
 
+    # the unmutated top-level testbench, built on every core, fills the compiler
+    # cache before the rows start. The top-level rows go first, as they take longest
+    pending = sorted((row for row in rows if not row["result"].startswith(WAIVED)),
+                     key=lambda row: row["test"].startswith("unit/"))
+    if any(not row["test"].startswith("unit/") for row in pending):
+        started = time.monotonic()
+        made = make_copy(copy_tree("reference"), cores, ["build/top/Vtb"])
+        state = "built" if made.returncode == 0 else "failed, the rows compile without it"
+        print(f"reference top-level testbench {state} ({time.monotonic() - started:.0f} s)", flush=True)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+
+    def report(row, result, reason, seconds):
+        results[row["id"]] = result
+        print(f"{row['id']} {row['location']} {row['operator']}: {result} ({reason}, {seconds:.0f} s)", flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_row, row, tests, args.timeout, baselines, build_jobs, baseline_build)
-                   for row in rows if not row["result"].startswith(WAIVED)]
+                   for row in pending]
         for future in concurrent.futures.as_completed(futures):
-            row, result, reason = future.result()
-            results[row["id"]] = result
-            print(f"{row['id']} {row['location']} {row['operator']}: {result} ({reason})", flush=True)
+            report(*future.result())
     waived = sum(1 for row in rows if row["result"].startswith(WAIVED))
     if args.update:
         head, every = read_table()
@@ -344,8 +383,8 @@ def main():
     group.add_argument("--enabled")
     group.add_argument("--id", nargs="+")
     running.add_argument("--timeout", type=int, default=900)
-    running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    running.add_argument("--nproc", type=int, help="build threads of each row, cores divided by --jobs if not given")
+    running.add_argument("--jobs", type=int, help="rows run side by side, one per core if not given")
+    running.add_argument("--nproc", type=int, help="compile jobs of each row, cores divided by --jobs if not given")
     running.add_argument("--baseline-only", action="store_true")
     running.add_argument("--baseline-build", default="build",
                          help="build directory of the unmutated testbenches, build or build/cov")

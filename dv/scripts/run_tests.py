@@ -6,6 +6,7 @@ import glob
 import os
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 PASS_LINE = "TEST PASSED"
@@ -136,44 +137,51 @@ def run_top(build, test, timeout, binary=None, run_root=None):
     return True, "passed, retire log matches qemu"
 
 
+def timed(function, *args):
+    started = time.monotonic()
+    passed, reason = function(*args)
+    return passed, reason, time.monotonic() - started
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--list", default="dv/tests/list.txt")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("DKD_TEST_TIMEOUT", "900")))
     parser.add_argument("--only", nargs="*", help="run only these top-level tests")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
 
     results = []
+    runs = []
 
+    # a unit testbench that fails for a listed reason carries it in a file named known
     units = sorted(os.path.basename(os.path.dirname(path))
                    for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*", "files.f")))
     for name in units:
-        passed, reason = run_unit(build, name, args.timeout)
-        # a unit testbench that fails for a listed reason carries it in a file named known
         known_path = os.path.join(ROOT, "dv", "unit", name, "known")
         known = open(known_path).read().strip() or "no reason given" if os.path.isfile(known_path) else None
-        results.append((f"unit/{name}", passed, reason, known))
-        tag = "KNOWN" if known else "PASS" if passed else "FAIL"
-        print(f"{tag:5} unit/{name}: {reason}", flush=True)
+        runs.append((f"unit/{name}", known, run_unit, (build, name, args.timeout)))
 
+    # the longest watchdogs start first, so that no long test is left running alone at the end
     tests = parse_list(args.list)
     if args.only:
         tests = [test for test in tests if test.name in args.only]
     if not tests:
         results.append(("top-level list", False, "no test selected", None))
+    for test in sorted(tests, key=lambda test: -test.cycles):
+        runs.append((test.name, test.known, run_top, (build, test, args.timeout)))
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_top, build, test, args.timeout): test for test in tests}
+        futures = {pool.submit(timed, function, *arguments): (name, known)
+                   for name, known, function, arguments in runs}
         for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            passed, reason = future.result()
-            results.append((test.name, passed, reason, test.known))
-            tag = "PASS" if passed else "FAIL"
-            if test.known:
-                tag = "KNOWN"
-            print(f"{tag:5} {test.name}: {reason}", flush=True)
+            name, known = futures[future]
+            passed, reason, seconds = future.result()
+            results.append((name, passed, reason, known))
+            tag = "KNOWN" if known else "PASS" if passed else "FAIL"
+            print(f"{tag:5} {name}: {reason} ({seconds:.1f} s)", flush=True)
 
     counted = [r for r in results if r[3] is None]
     known = [r for r in results if r[3] is not None]
