@@ -601,8 +601,10 @@ module dkd_fetch (
   generate
     for (uop_bit = 0; uop_bit < S * U; uop_bit = uop_bit + 1) begin : g_entry
       if (Carried[uop_bit]) begin : g_carried
-        assign p_pb_entry[BufUopLsb+carried_below(uop_bit)] = p_pb_record[RecUopLsb+uop_bit];
-        assign s_pb_entry[BufUopLsb+carried_below(uop_bit)] = s_pb_record[RecUopLsb+uop_bit];
+        // a function call in a select is evaluated by Verilator on every cycle, a localparam once
+        localparam integer EntryBit = BufUopLsb + carried_below(uop_bit);
+        assign p_pb_entry[EntryBit] = p_pb_record[RecUopLsb+uop_bit];
+        assign s_pb_entry[EntryBit] = s_pb_record[RecUopLsb+uop_bit];
       end
     end
   endgenerate
@@ -665,7 +667,8 @@ module dkd_fetch (
 
       for (uop_bit = 0; uop_bit < S * U; uop_bit = uop_bit + 1) begin : g_uop
         if (Carried[uop_bit]) begin : g_carried
-          assign fe_head_uop[ctx*S*U+uop_bit] = head[BufUopLsb+carried_below(uop_bit)];
+          localparam integer EntryBit = BufUopLsb + carried_below(uop_bit);
+          assign fe_head_uop[ctx*S*U+uop_bit] = head[EntryBit];
         end else begin : g_zero
           assign fe_head_uop[ctx*S*U+uop_bit] = 1'b0;
         end
