@@ -171,8 +171,8 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1285.3 ps, the pipeline not yet measured | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 637,800 cells and 36 macros, 86.9 ps (WC), 1304.1 ps (BC) | `make synth` |
-| Routed AXI slave at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 0 DRC, setup 1036.4 ps (WC) and 1255.1 ps (BC), hold 20.9 ps (WC) and 2.6 ps (BC) | `make pnr-dkd_axi_slave` |
-| Every block routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | the AXI slave only, see `syn/README.rst` and the known issues | `make pnr` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 9 blocks pass: the AXI slave, AXI master, scheduler and merge unit (worst setup 303.1 ps, worst hold 2.4 ps) and five load/store submodules | `make pnr-B` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_itcm` 7.6 ps short of hold at BC, the system registers 5.1 ps short at the first margin, `dkd_dtcm` out of memory, 12 blocks not run, see `syn/README.rst` | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL: no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
@@ -272,31 +272,23 @@ found by a test, a proof or by reading.
   merge unit together, which put the earlier compare in MG at -158.3 ps with
   500 ps port budgets, has not been run again with the compare moved. In the
   full-top runs since the move no path passes the compare.
-- `make pnr` has not passed as a whole. Only the AXI slave has a routed and
-  checked layout (`make pnr-dkd_axi_slave`). The AXI master was stopped in
-  detailed routing after passing global routing with positive setup and hold
-  slack, the scheduler in global routing, and the system register block in
-  detailed routing in an earlier run, all for lack of machine time. The
-  system register block has not been laid out since its reduction in size.
-- `dkd_lsu`, `dkd_fetch` and `dkd_pipe` are past 40,000 cells after synthesis
-  and have not been split into submodules or given reduced sizes for layout,
-  so they have not been laid out. `syn/README.rst` gives the split that would
-  fit for the load/store unit.
+- `make pnr` does not pass as a whole. Of its blocks, the AXI slave, AXI
+  master, scheduler, merge unit and five load/store submodules are routed
+  and pass. `dkd_itcm` misses hold at BC by 7.6 ps at the macro data pins
+  after two runs, the system registers missed hold at BC by 5.1 ps at the 8 ps margin and their run at 16 ps ran out of memory in detailed routing and was resumed, `dkd_dtcm` ran out of memory in detailed
+  routing twice, and the D-cache, I-cache, predictor, packet buffer and every
+  pipeline block have not been laid out for lack of machine time and memory.
+  Synthesis and layout, section Layout, has the figures.
+- The load/store unit, the fetch unit and the pipeline are laid out as their
+  submodules. The logic between the submodules of each (about 42,000 cells in
+  all) and the operand bypass (`dkd_bypass`, 80,026 cells in two instances,
+  which has no clock for the SDC) are not in any layout.
 - On the netlist of the fourth full-top synthesis, `s_apb_pready` stayed
   unknown in every cycle after reset in the gate-level run, while the `memory`
-  program passed. The run on the netlist of the final RTL passes, but that
-  netlist was not kept and the cause was not found. Synthesis and layout,
-  section Gate-level run, lists what the unit netlists showed.
-- The merge unit's layout (`make pnr-dkd_merge`) has not been routed. Its
-  issue outputs are reached from its inputs through the scoreboards, the ALU
-  arbiter and the load/store arbiter in the same cycle, with 500 ps of each
-  port budget spent outside the unit, and an earlier run reported -9.9 ps
-  after global routing. With setup repaired to a margin of 30 ps, a later run
-  had 27.0 ps of setup slack after the clock tree and was stopped in global
-  routing for lack of time. Both runs were made before the scoreboards took
-  the register-use mask of each head packet from the packet buffer, which
-  raised the setup slack after synthesis from 48.9 ps to 142.5 ps
-  (`make synth-dkd_merge`). The layout has not been run since.
+  program passed. That netlist was not kept and the cause was not found. The
+  runs on the netlists of the fifth and sixth synthesis (the final RTL) pass.
+  Synthesis and layout, section Gate-level run, lists what the unit netlists
+  showed.
 - The proofs of the scheduler, the D-cache and the AXI master are bounded, at
   depths 10, 16 and 12, because `abc pdr` did not converge on them within
   minutes. The scheduler proof runs at two contexts with five-bit identifiers,
