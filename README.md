@@ -145,8 +145,8 @@ measured it. The targets are the customer's requirements.
 | --- | --- | --- | --- |
 | Unit testbenches and top-level tests against the reference model | all pass | 185 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 60,451 cells after flattening | `make lint elab` |
-| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.7% of line points (983 of 986), 99.6% of branch points (1486 of 1492), three waivers | `make COVERAGE=1 coverage` |
+| Lint and elaboration | clean | clean, 60,409 cells after flattening | `make lint elab` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.5% of line points (983 of 988), 99.6% of branch points (1492 of 1498), three waivers | `make COVERAGE=1 coverage` |
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 11 of 11 hit, `c_watch_halt` and `c_step` also in top-level tests | `make COVERAGE=1 coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
@@ -156,10 +156,10 @@ measured it. The targets are the customer's requirements.
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.6% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
-| All eight AXI read IDs outstanding at once under backpressure, and primary retire cycles that differ from its run alone | 8, and 0 | 8 in 96 cycles, 0 of 2,015 packets, with the primary's device reads answered at a fixed latency | `make test` (`isolation_reads`) |
+| All eight AXI read IDs outstanding at once under backpressure, and primary retire cycles that differ from its run alone | 8, and 0 | 8, in 26 cycles, 0 of 2,015 packets, with the primary's device reads answered at a fixed latency | `make test` (`isolation_reads`) |
 | The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
-| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 38 killed and 1 waived on the final RTL, row 4.03 not finished when the figures were taken | `make COVERAGE=1 mutants-ci` |
+| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 39 killed and 1 waived of 40 rows on the final RTL | `make COVERAGE=1 mutants-ci` |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | Ready queue head is the highest priority and the oldest among equals, a push or pop adds or removes exactly one entry | proved | proved unbounded, four entries | `make formal` |
@@ -225,9 +225,9 @@ found by a test, a proof or by reading.
   issues last in its packet, and every cycle that is not quiet kills the
   context, so reading the RTL suggests that no input reaches them. That is not
   shown, so they are not waived.
-- `make coverage` leaves five further points unhit besides those four. Two
-  line blocks of `dkd_fetch.v` (lines 95 and 99) and one of `dkd_lsu.v` (line
-  156) are bodies of functions that are called only with constant arguments,
+- `make coverage` leaves seven further points unhit besides those four. Four
+  line blocks of `dkd_fetch.v` (lines 96, 100, 108 and 113) and one of
+  `dkd_lsu.v` (line 156) are bodies of functions that are called only with constant arguments,
   so they are evaluated at elaboration and never at run time. The branch at
   line 94 of `dkd_lsu_resv.v` (an LR.W bank read in the same cycle as another
   context's drain to its granule) and the else branch at line 363 of
@@ -341,49 +341,36 @@ found by a test, a proof or by reading.
 - The D-cache models have one way per set and one data value per line, and
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
-- The one full `.ci/run` of the final RTL took longer than the half hour it
-  aims at on 8 cores, its test stage alone 60 minutes on a shared machine (see
-  CI stage times). The build order and parallelism changed after it have not
-  been timed in a full run, and no run has been made on 2 cores.
 - Mutant 2.01 is waived as equivalent, with the reason in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
 
 ## CI stage times
 
-One run of `.ci/run` on the final RTL, on an 8-core machine that also ran a
-full-top synthesis and a gate-level simulation at the time. Its clone predates
-the last build changes below.
+`.ci/run` on the final tree, on an 8-core machine that ran three layouts and a
+gate-level simulation at the same time, took 1,011 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 38 s | passed |
-| test | 3,571 s | 185 passed, 0 failed |
-| elab | 21 s | passed, 60,451 cells |
-| coverage | 10 s | failed: `dkd_axi_master.v`, instances only since its split, had no point; with the line-0 waiver now in `dv/coverage_waivers.txt` the report of the same data passes |
-| formal | 212 s | every proof passed |
-| mutants | more than 22 min | 38 killed and 1 waived of 40 rows, row 4.03 still running its top-level test when these figures were taken |
+| lint | 11 s | passed |
+| test | 421 s | 185 passed, 0 failed |
+| elab | 19 s | passed, 60,409 cells |
+| coverage | 9 s | 99.5% of lines, 99.6% of branches, 11 of 11 cover points |
+| formal | 164 s | every proof passed |
+| mutants | 383 s | 39 killed and 1 waived of 40 rows |
 
-The test stage alone missed the half hour that the whole run aims at. Its
-top-level coverage testbench was built last and in four compile groups, the
-largest of them about 17 minutes of gcc, and the simulations ran four at a
-time. The Makefile now starts the top-level testbench first, builds it with one
-compile group per core (`TOP_NPROC`) and runs one simulation per core
-(`TEST_JOBS`). Those changes have not been timed in a full run.
+The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
+2) took 2,882 seconds on the tree before the register-use mask, while the
+other six cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s,
+formal 324 s and mutants 1,054 s, with 185 passed and 0 failed. The RTL
+changes since then add no test and no mutant row.
 
-Compiler and simulator CPU times measured while the machine was shared:
-
-| Measurement | CPU time | Make target |
-| --- | --- | --- |
-| Top-level testbench, optimized, before the test bodies were split (one gcc process) | about 24 min | `make top-bin` |
-| Top-level testbench, optimized, test bodies split, constructors optimized (`NPROC=4`) | 16.8 min | `make top-bin` |
-| Top-level testbench, unoptimized, as a mutant copy builds it (`NPROC=4`) | 3.0 min | `make SIM_OPT=-O0 top-bin` |
-| Top-level testbench with coverage, largest of four compile groups | about 17 min | `make COVERAGE=1 test` |
-| 154 top-level tests and 5 unit tests on the coverage builds (`--jobs 3`) | 5.0 min | `make COVERAGE=1 test` |
-
-Summed, a run takes about 25 minutes of CPU for the top-level coverage build,
-35 for the unit coverage builds, 10 for the simulations, 11 for the proofs, 70
-for the mutants (13 unoptimized top-level copies and 27 unit copies) and 2 for
-lint and elaboration, about 155 minutes in all. On a 2-core machine that is an
-estimate of 80 to 90 minutes, inside the 120-minute limit but not by a wide
-margin. It has not been measured on 2 cores.
+The testbenches are compiled at `-O1` (`SIM_OPT`), because at `-O2` gcc spent
+minutes on each of the largest evaluation functions and the tests ran no
+faster. Verilator's initial processes are moved to the unoptimized classes
+(`dv/scripts/cold_classes.py`), and every compiler runs under the job server
+of the calling make. With ccache installed, a mutant copy recompiles only the
+files its mutant changes, because the copies share the compiler cache of the
+tree and are built without Verilator's DFG pass, which renames its
+temporaries after any change to the logic. The rows start after one
+unmutated top-level testbench has filled the cache.
