@@ -86,9 +86,10 @@ make test
 
 runs the unit testbenches and the top-level tests of `dv/tests/list.txt`
 against the reference model and ends with the line `N passed, M failed`.
-`NPROC` sets the compile jobs of each unit testbench build, `TOP_NPROC` those
-of the top-level testbench and `TEST_JOBS` the simulations that run side by
-side, and each defaults to the number of cores. Each top-level test body
+Under `make -j` the compilers of every testbench build share make's job
+slots. Without it, `NPROC` sets the compile jobs of each testbench build and
+`TOP_NPROC` those of the top-level one, and `TEST_JOBS` sets the simulations
+that run side by side. Each defaults to the number of cores. Each top-level test body
 compiles as a function of its own, so the top-level testbench builds in
 parallel compile units (`dv/README.rst`), and it is started before the unit
 testbenches. `make lint` runs
@@ -104,9 +105,8 @@ ABC and Boolector, `gcc-riscv64-unknown-elf` and QEMU.
 
 CI runs `bash .ci/run` in a fresh clone. It installs its Debian packages, then
 runs six stages with make's `-j` at the number of cores, and ends with the
-time of each stage and the `N passed, M failed` line of the tests. The test
-stage sets both `-j` and `NPROC` to half the cores (at least 2), because every
-unit testbench build runs `NPROC` compilers and the builds run side by side. It
+time of each stage and the `N passed, M failed` line of the tests. In the test
+stage the compilers of all testbench builds share the `-j` job slots. It
 exits non-zero when any stage fails. The tests run once, on the builds with
 coverage counters, and the coverage and mutant stages reuse that run and those
 builds.
@@ -127,11 +127,13 @@ builds.
 | `make model` | Murphi models of the D-TCM load/store pipeline and of the D-cache messages and port (apt package rumur) |
 | `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
 | `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
-| `make pnr` | layout of each unit with the stock OpenROAD flow |
+| `make pnr` | layout of each block of `PNR_BLOCKS` with the stock OpenROAD flow |
 | `make gates` | `make synth`, then its netlist in Icarus: reset from unknown state and one program against the reference model |
 
 The full top is past 40,000 cells, so `make pnr` lays it out unit by unit from
-one configuration and one SDC (`syn/`).
+one configuration and one SDC (`syn/`). The load/store unit, the fetch unit
+and the pipeline are past 40,000 cells too and are laid out as their
+submodules, which `syn/README.rst` lists with what this leaves out.
 
 Spike is not packaged for the project's machines, so the RV32IM programs are
 compared with `qemu-riscv32`, the nearest packaged RISC-V simulator.
