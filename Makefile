@@ -1,8 +1,7 @@
 SHELL := /bin/bash
 .DEFAULT_GOAL := test
 
-# compile jobs of each testbench build when make runs without -j. Under make
-# -j the compilers of every build share the job slots of that make instead
+# compile jobs of each testbench build when make runs without -j
 NPROC ?= $(shell nproc)
 TOP_NPROC ?= $(NPROC)
 # simulations run one per core
@@ -23,10 +22,9 @@ PYTHON ?= python3
 CROSS ?= riscv64-unknown-elf-
 
 # simulation builds, warnings are the lint target's job. SIM_OPT applies to
-# the code that runs every cycle. At -O2 gcc spends minutes on each of the
-# largest evaluation functions, and the tests run no faster than at -O1. The
-# constructors, coverage tables and initial processes are compiled
-# unoptimized, which takes a fraction of the compiler time
+# the code that runs every cycle. At -O2 the top-level testbench takes twice
+# the compiler time and its tests run about as fast as at -O1. Constructors,
+# coverage tables and initial processes run once and are compiled unoptimized
 SIM_OPT ?= -O1
 VERILATOR_FLAGS ?=
 VSIM_FLAGS := --main --exe --timing --assert -Wno-fatal -I$(INC) --output-groups 0 \

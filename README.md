@@ -86,12 +86,14 @@ make test
 
 runs the unit testbenches and the top-level tests of `dv/tests/list.txt`
 against the reference model and ends with the line `N passed, M failed`.
-`NPROC` sets the compile jobs of each unit testbench build, `TOP_NPROC` those
-of the top-level testbench and `TEST_JOBS` the simulations that run side by
-side, and each defaults to the number of cores. Each top-level test body
-compiles as a function of its own, so the top-level testbench builds in
-parallel compile units (`dv/README.rst`), and it is started before the unit
-testbenches. `make lint` runs
+Under `make -j N` the compile jobs of all testbench builds share the N job
+slots. Without `-j`, `NPROC` sets the compile jobs of each unit testbench build
+and `TOP_NPROC` those of the top-level testbench. `TEST_JOBS` sets the
+simulations that run side by side. Each of them defaults to the number of
+cores. The code that runs every cycle is compiled at `-O1` (`SIM_OPT`), and the
+constructors and `initial` processes at `-O0`, as the Verification document
+describes under Top-level testbench. Compiles go through `ccache` when it is
+installed. `make lint` runs
 Verilator `-Wall` and slang on the design, and `make elab` checks the Yosys
 elaboration for latches, combinational loops and undriven or multiply driven
 nets. `make formal` fails unless every proof passes or is listed as known in
@@ -100,16 +102,14 @@ proof files side by side. `make coverage` builds every testbench with coverage
 counters, runs every test and fails below 90% of line or branch points, on an
 unhit cover point or on a shipped RTL file without points. The tools come from
 Debian and the machine image: Verilator 5.052, slang, Yosys, SymbiYosys with
-ABC and Boolector, `gcc-riscv64-unknown-elf` and QEMU.
+ABC and Boolector, `gcc-riscv64-unknown-elf`, QEMU and ccache.
 
 CI runs `bash .ci/run` in a fresh clone. It installs its Debian packages, then
 runs six stages with make's `-j` at the number of cores, and ends with the
-time of each stage and the `N passed, M failed` line of the tests. The test
-stage sets both `-j` and `NPROC` to half the cores (at least 2), because every
-unit testbench build runs `NPROC` compilers and the builds run side by side. It
-exits non-zero when any stage fails. The tests run once, on the builds with
-coverage counters, and the coverage and mutant stages reuse that run and those
-builds.
+time of each stage and the `N passed, M failed` line of the tests. It exits
+non-zero when any stage fails. The tests run once, on the builds with coverage
+counters, and the coverage and mutant stages reuse that run and those builds.
+The mutant stage runs one row per core, the top-level rows first.
 
 | Stage | Command | Work |
 | --- | --- | --- |
