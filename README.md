@@ -174,7 +174,7 @@ measured it. The targets are the customer's requirements.
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1285.3 ps, the pipeline not yet measured | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 637,800 cells and 36 macros, 86.9 ps (WC), 1304.1 ps (BC) | `make synth` |
 | Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 9 blocks pass: the AXI slave, AXI master, scheduler and merge unit (worst setup 303.1 ps, worst hold 2.0 ps) and five load/store submodules | `make pnr-B` |
-| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_itcm` 7.6 ps short of hold at BC, the system registers 5.1 ps short at the first margin, `dkd_dtcm` out of memory, 12 blocks not run, see `syn/README.rst` | `make pnr` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_itcm` 7.6 ps short of hold at BC, the system registers 5.1 ps short at the first margin, `dkd_dtcm` out of memory, the 16 ps run of the system registers and `dkd_fetch_port` not finished, 12 blocks not run, see `syn/README.rst` | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL: no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
@@ -275,12 +275,15 @@ found by a test, a proof or by reading.
   500 ps port budgets, has not been run again with the compare moved. In the
   full-top runs since the move no path passes the compare.
 - `make pnr` does not pass as a whole. Of its blocks, the AXI slave, AXI
-  master, scheduler, merge unit and five load/store submodules are routed
-  and pass. `dkd_itcm` misses hold at BC by 7.6 ps at the macro data pins
-  after two runs, the system registers missed hold at BC by 5.1 ps at the 8 ps margin and their run at 16 ps ran out of memory in detailed routing and was resumed, `dkd_dtcm` ran out of memory in detailed
-  routing twice, and the D-cache, I-cache, predictor, packet buffer and every
-  pipeline block have not been laid out for lack of machine time and memory.
-  Synthesis and layout, section Layout, has the figures.
+  master, scheduler, merge unit and five load/store submodules are routed and
+  pass. `dkd_itcm` misses hold at BC by 7.6 ps at the macro data pins after
+  two runs. The system registers missed hold at BC by 5.1 ps at the 8 ps
+  margin, and their run at 16 ps was still in detailed routing after running
+  out of memory once. `dkd_dtcm` ran out of memory in detailed routing twice,
+  and `dkd_fetch_port` was still in detailed routing. The D-cache, I-cache,
+  predictor, packet buffer and every pipeline block have not been laid out,
+  for lack of machine time and memory. Synthesis and layout, section Layout,
+  has the figures.
 - The load/store unit, the fetch unit and the pipeline are laid out as their
   submodules. The logic between the submodules of each (about 42,000 cells in
   all) and the operand bypass (`dkd_bypass`, 80,026 cells in two instances,
