@@ -115,7 +115,8 @@ issue only when the register operands of all its operations are ready. In its
 first issue cycle all of its source registers are read into its context's
 capture registers, and operations that issue later take the captured values,
 so no operation sees a write of its own packet. A context with a partly
-issued packet keeps its claim until the last operation issues. A secondary's
+issued packet keeps its claim until the last operation issues or a flush of
+the context drops the packet. A secondary's
 slot-3 operation issues only in the cycle that completes its packet, because a
 mispredict or a load that waits at WB redirects the context and empties its
 packet buffer. A flush of a context therefore drops its partly issued packet,
@@ -236,9 +237,16 @@ refetched. The packet commits when the operation completes. A device read
 becomes irrevocable in the first cycle its address is presented on AXI, and
 SC.W from the cycle it writes, so an interrupt waits for them.
 
-Interrupts and halts are taken at packet boundaries. A secondary with a partly
-issued packet finishes that packet first. The entry flushes every uncommitted
-packet of the context and ``mepc`` holds the oldest of them.
+Interrupts and halts are taken at packet boundaries. The entry or halt flushes
+every uncommitted packet of the context, and ``mepc`` or ``DBG_PC`` holds the
+oldest of them. A partly issued secondary packet does not hold it off, because
+the primary can keep the slot that the rest of the packet needs for as long as
+it runs. Such a packet has committed nothing, since its slot-3 operation issues
+last. The flush drops its results in the hold registers, its held accumulator
+write and its divide, and the packet is fetched again and issues from its start
+after MRET or the resume. The boundary is decided in the cycle in which the
+interrupt or halt is present at the trap logic and taken in the next cycle,
+unless a packet waits at WB with an operation that can no longer be revoked.
 
 Timing isolation
 ----------------

@@ -540,11 +540,11 @@ module dkd_trap_ctx #(
 
   wire split_killed = kill_ctx || (kill_young_any && younger(split_seq_reg, kill_seq));
   wire issue_killed = kill_ctx || (kill_young_any && younger(issue_seq, kill_seq));
-  wire split_open_next = (issue_ctx && !issue_killed) ? !issue_last : split_open_reg;
 
-  // the boundary is decided one cycle ahead and checked again when taken
-  wire decide = (want_irq_run || want_halt) && !split_open_next && !blocked
-      && !take_reg && !kill_ctx && !wb_young;
+  // The boundary is decided one cycle ahead and checked again when taken. A partly issued
+  // packet does not delay it, because the primary can hold the slot it needs for as long as
+  // it runs. The entry kills that packet, which has committed nothing, and it issues again.
+  wire decide = (want_irq_run || want_halt) && !blocked && !take_reg && !kill_ctx && !wb_young;
 
   always @(posedge clk) begin
     if (!rst_n) begin
