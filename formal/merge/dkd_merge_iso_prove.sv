@@ -189,4 +189,78 @@ module dkd_merge_iso_prove (
     end
   end
 
+`ifdef DKD_MERGE_COVER
+  // secondary issue, pop and flush per copy
+  wire sec = !prim;
+  wire prim_issue = g_copy[0].prim_slot != {S{1'b0}};
+  wire [1:0] sec_issue = {
+    (g_copy[1].is_valid & ~g_copy[1].prim_slot) != {S{1'b0}},
+    (g_copy[0].is_valid & ~g_copy[0].prim_slot) != {S{1'b0}}
+  };
+  wire [1:0] sec_pop = {pop[1][sec], pop[0][sec]};
+  wire [1:0] sec_kill_all = {sec_events[EvW], sec_events[0]};
+  wire [1:0] sec_kill_young = {sec_events[EvW+1], sec_events[1]};
+  wire [1:0] sec_redirect = {sec_events[EvW+2], sec_events[2]};
+  wire [1:0] sec_entry = {sec_events[EvW+22], sec_events[22]};
+  wire [1:0] sec_kill = sec_kill_all | sec_kill_young | sec_redirect;
+  reg alu_shared;
+  integer j;
+
+  always @(*) begin
+    // copy 0, the primary on one alu slot and a secondary op of the same position on the other
+    alu_shared = 1'b0;
+    for (j = 0; j < 2; j = j + 1) begin
+      if (g_copy[0].prim_slot[j] && g_copy[0].is_valid[1-j] && !g_copy[0].prim_slot[1-j]
+          && g_copy[0].is_pos[(1-j)*2+:2] == j) begin
+        alu_shared = 1'b1;
+      end
+    end
+  end
+
+  // partly issued secondary packets, previous select and entries, packets dropped by a flush
+  reg [1:0] open_reg;
+  reg [1:0] refetch_reg;
+  reg [1:0] entry_prev_reg;
+  reg prim_valid_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg            <= 2'b00;
+      refetch_reg         <= 2'b00;
+      entry_prev_reg      <= 2'b00;
+      prim_valid_prev_reg <= 1'b0;
+    end else begin
+      open_reg            <= (open_reg | sec_issue) & ~sec_pop & ~sec_kill;
+      refetch_reg         <= (refetch_reg & ~sec_pop) | (open_reg & sec_kill);
+      entry_prev_reg      <= sec_entry;
+      prim_valid_prev_reg <= primary_valid;
+    end
+  end
+
+  always @(*) begin
+    if (!init_reg && rst_n) begin
+      // secondary issue beside the primary, in one copy only
+      cover (prim_issue && sec_issue[0] && !sec_issue[1]);
+      cover (alu_shared);
+
+      // split secondary packet completes while the primary issues
+      cover (open_reg[0] && sec_pop[0] && prim_issue);
+
+      // partly issued secondary packet flushed while the primary issues
+      cover (open_reg[0] && prim_issue && sec_kill_all[0] && !sec_kill_young[0]
+             && !sec_redirect[0]);
+      cover (open_reg[0] && prim_issue && sec_kill_young[0] && !sec_kill_all[0]
+             && !sec_redirect[0]);
+      cover (open_reg[0] && prim_issue && sec_redirect[0] && !sec_kill_all[0]
+             && !sec_kill_young[0]);
+      cover (open_reg[0] && sec_kill_all[0] && entry_prev_reg[0]);
+      cover (refetch_reg[0] && sec_pop[0]);
+
+      // primary select turns valid or invalid
+      cover (!prim_valid_prev_reg && primary_valid && prim_issue && open_reg[0]);
+      cover (prim_valid_prev_reg && !primary_valid && sec_issue[0]);
+    end
+  end
+`endif
+
 endmodule

@@ -230,4 +230,76 @@ module dkd_merge_once_prove (
     end
   end
 
+`ifdef DKD_MERGE_COVER
+  // role, issue and open packet per context
+  reg [C-1:0] prim_now;
+  reg [C-1:0] sec_open;
+  reg [C-1:0] ctx_now;
+  reg alu_shared;
+  integer j;
+  integer r;
+
+  always @(*) begin
+    for (j = 0; j < C; j = j + 1) begin
+      prim_now[j] = primary_valid && primary_ctx == j;
+      ctx_now[j]  = now_mask[j] != 4'b0000;
+      sec_open[j] = !prim_now[j] && done_reg[j] != 4'b0000;
+    end
+
+    // the primary on one alu slot and a secondary op of the same position on the other
+    alu_shared = 1'b0;
+    for (r = 0; r < 2; r = r + 1) begin
+      if (is_valid[0] && is_valid[1] && prim_now[is_ctx[r*2]] && !prim_now[is_ctx[(1-r)*2]]
+          && is_pos[(1-r)*2+:2] == r) begin
+        alu_shared = 1'b1;
+      end
+    end
+  end
+
+  // previous primary select, interrupt entries, packets dropped by a flush
+  reg [1:0] prim_ctx_prev_reg;
+  reg prim_valid_prev_reg;
+  reg [C-1:0] entry_prev_reg;
+  reg [C-1:0] refetch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prim_ctx_prev_reg   <= 2'd0;
+      prim_valid_prev_reg <= 1'b0;
+      entry_prev_reg      <= {C{1'b0}};
+      refetch_reg         <= {C{1'b0}};
+    end else begin
+      prim_ctx_prev_reg   <= primary_ctx;
+      prim_valid_prev_reg <= primary_valid;
+      entry_prev_reg      <= irq_ack;
+      refetch_reg         <= (refetch_reg & ~pop) | (sec_open & kill);
+    end
+  end
+
+  wire prim_moved = prim_valid_prev_reg && primary_valid && primary_ctx < C
+                  && prim_ctx_prev_reg < C && primary_ctx != prim_ctx_prev_reg;
+
+  always @(*) begin
+    if (!init_reg && rst_n) begin
+      // secondary issue beside the primary
+      cover (|(prim_now & ctx_now) && |(~prim_now & ctx_now));
+      cover (alu_shared);
+
+      // split secondary packet completes
+      cover (|(sec_open & pop));
+
+      // partly issued secondary packet flushed
+      cover (|(sec_open & fl_kill_all & ~fl_kill_young & ~in_redirect));
+      cover (|(sec_open & fl_kill_young & ~fl_kill_all & ~in_redirect));
+      cover (|(sec_open & in_redirect & ~fl_kill_all & ~fl_kill_young));
+      cover (|(sec_open & fl_kill_all & entry_prev_reg));
+      cover (|(refetch_reg & pop));
+
+      // primary select moves
+      cover (prim_moved && ctx_now[primary_ctx[0]]);
+      cover (prim_moved && done_reg[primary_ctx[0]] != 4'b0000 && pop[primary_ctx[0]]);
+    end
+  end
+`endif
+
 endmodule
