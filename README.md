@@ -312,8 +312,12 @@ found by a test, a proof or by reading.
   wires of `dkd_dcache`, the RAM ports of `dkd_dcache_c1`, the state and line
   registers of `dkd_mshr`). A rename stops the proof with an error until its
   `.sby` file follows.
-- `merge_iso.sby` and `merge_once.sby` have no cover or reachability task,
-  so a vacuous pass of these two proofs would not be noticed.
+- The isolation proof of the merge unit (`merge_iso.sby`) keeps the primary
+  context fixed for the whole run, so it does not cover the cycles after the
+  primary select names another context, in which the new primary can finish
+  a packet that it started as a secondary. In its reach task the primary
+  select changes only between valid and not valid. A move of the primary select is covered by the reach
+  task of `merge_once.sby`, which proves issue once but not isolation.
 - The AXI master proof lets a write response arrive once its address is
   accepted, before its data, which is looser than AXI.
 - The aging bound of 23 for the ALU pair with eight requesters is simulated
