@@ -50,12 +50,12 @@ that none does yet.
      - Secondaries that create and join with no free context wait forever while the primary runs.
      - hang
      - The scheduler wakes joiners of queued threads with a local interrupt when no context can free.
-     - ``review_r7``, ``thread_sched_irq``, ``unit/sched``
+     - ``review_r7``, ``thread_sched_irq``, ``unit/sched``, and timed from the condition to the entry and the first handler issue ``sched_irq_latency``
    * - R8
      - A joiner reads results still in the exiting thread's store buffer.
      - data corruption
      - Create and exit wait for an empty store buffer and every device write response.
-     - ``review_r8``, ``review_r8_bp``, ``thread_chain``, ``thread_basic``
+     - ``review_r8``, ``review_r8_bp``, ``thread_chain``, ``thread_basic``, ``thread_exit_full``
    * - R9
      - A predicted-taken packet costs a bubble because the BTB is a one-cycle RAM.
      - target missed
@@ -85,7 +85,7 @@ that none does yet.
      - A thread woken from WFI returns from its handler to the same WFI and sleeps again.
      - hang
      - WFI commits when the context sleeps, so the interrupt enters with mepc at the next packet.
-     - ``review_r14``, ``wfi``
+     - ``review_r14``, ``wfi``, ``target_irq_local_wfi``
    * - R15
      - An interrupt flushes a primary device read that is presented on AR but not yet accepted, and its data is lost.
      - data corruption
@@ -105,5 +105,5 @@ that none does yet.
      - Join returns at once when the target sleeps in WFI, is halted or sleeps in its own join.
      - data corruption
      - Join sleeps while the target is queued or holds a context in any state, and returns at once only for an exited or unknown identifier.
-     - ``review_r18``, ``thread_chain``, ``unit/sched``
+     - ``review_r18``, ``thread_chain``, ``unit/sched``, and with halts and resumes over APB ``thread_join_halt``
 

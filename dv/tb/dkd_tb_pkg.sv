@@ -42,6 +42,16 @@ package dkd_tb_pkg;
   bit retire_rec_on = 0;
   retire_rec_t retire_recs[$];
 
+  // scheduler interrupt entries with the first cycle of their condition in the model
+  typedef struct {
+    int ctx;
+    longint condition;
+    longint entry;
+    bit timed;
+  } sched_entry_t;
+
+  sched_entry_t sched_entries[$];
+
   // store buffer drains seen in the design, applied to the model one cycle later
   typedef struct {
     int ctx;
@@ -108,6 +118,10 @@ package dkd_tb_pkg;
       retire_recs.push_back('{c, seen.pc, seen.next_pc, cycle, seen.irq || seen.trap});
     if (seen.irq) begin
       if (seen.pc != iss.pc[c]) void'(iss.skip_empty(c, seen.pc));
+      if (seen.cause == {1'b1, 31'(IRQ_CODE_SCHED)}) begin
+        iss.sched_advance(cycle);
+        sched_entries.push_back('{c, iss.sched_first[c], cycle, !iss.sched_unsure[c] && !iss.debug_active()});
+      end
       diff = iss.take_irq(c, seen);
       if (diff != "")
         fail($sformatf("ctx %0d interrupt entry at %08x cause %08x vector %08x:%s", c, seen.pc, seen.cause,

@@ -1015,6 +1015,7 @@ module tb_top;
     final_checks();
     if (latency_ctx >= 0) report_latency();
     if (progress_on) report_progress();
+    if (sched_latency_count > 0) report_sched_latency();
   endtask
 
   // the primary alone, then with the secondaries under dma traffic and backpressure
@@ -1526,19 +1527,26 @@ module tb_top;
   endtask
 
   // bus-error local interrupts that the program raises itself, timed from the
-  // cycle the context's local request rises
+  // cycle the context's local request rises and from the last error response
+  // on the write channel before it
   bit latency_local = 0;
   bit local_prev = 0;
   int local_rises = 0;
   longint local_rise_cycle = -1;
   bit local_rise_asleep = 0;
   int local_first = 0;
+  longint write_error_cycle = -1;
+  longint local_error_cycle = -1;
+  longint response_best = 1000;
+  longint response_worst = -1;
 
   always @(posedge clk) begin
     if (latency_local && latency_ctx >= 0 && rst_n) begin
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) write_error_cycle = dkd_tb_pkg::cycle;
       if (u_dut.loc_buserr[latency_ctx] && !local_prev) begin
         local_rises++;
         local_rise_cycle = dkd_tb_pkg::cycle;
+        local_error_cycle = write_error_cycle;
         local_rise_asleep = (iss.state[latency_ctx] == ST_WFI);
         local_first = `MERGE_WAIT.first_issue_cycles[latency_ctx].size();
       end
@@ -1548,6 +1556,7 @@ module tb_top;
 
   task automatic watch_local_latency();
     longint latency;
+    longint response;
     int seen = 0;
     int first;
     int waited;
@@ -1564,6 +1573,7 @@ module tb_top;
       end
       seen  = local_rises;
       first = local_first;
+      response = local_error_cycle;
       waited = 0;
       while (`MERGE_WAIT.first_issue_cycles[latency_ctx].size() == first && waited < 400) begin
         tick();
@@ -1586,6 +1596,14 @@ module tb_top;
         latency_worst_at = local_rise_cycle;
       end
       if (latency < latency_best) latency_best = latency;
+      if (response < 0 || response > local_rise_cycle) begin
+        dkd_tb_pkg::fail($sformatf("bus-error interrupt %0d on context %0d: no error response before the request rose",
+                                   i, latency_ctx));
+        continue;
+      end
+      response = `MERGE_WAIT.first_issue_cycles[latency_ctx][first] - response;
+      if (response > response_worst) response_worst = response;
+      if (response < response_best) response_best = response;
       latency_taken++;
     end
   endtask
@@ -1596,9 +1614,15 @@ module tb_top;
     $display("interrupt latency, context %0d %s while the others run: %0d to %0d cycles from %s to the first issue of the handler over %0d interrupts, %0d more while it was awake (requirement: at most %0d)",
              latency_ctx, state, latency_best, latency_worst,
              latency_local ? "the bus-error request" : "sampling", latency_taken, latency_awake, latency_limit);
+    if (latency_local)
+      $display("interrupt latency, context %0d %s: %0d to %0d cycles from the error response to the first issue of the handler (requirement: at most %0d)",
+               latency_ctx, state, response_best, response_worst, latency_limit);
     if (latency_taken < latency_count)
       dkd_tb_pkg::fail($sformatf("only %0d of %0d interrupts measured on context %0d", latency_taken,
                                  latency_count, latency_ctx));
+    if (latency_local && response_worst > latency_limit)
+      dkd_tb_pkg::fail($sformatf("bus-error interrupt latency %0d cycles from the error response on context %0d, requirement %0d",
+                                 response_worst, latency_ctx, latency_limit));
     if (latency_worst > latency_limit)
       dkd_tb_pkg::fail($sformatf("interrupt latency %0d cycles on context %0d for the edge sampled at cycle %0d, requirement %0d",
                                  latency_worst, latency_ctx, latency_worst_at, latency_limit));
@@ -1715,6 +1739,7 @@ module tb_top;
   `include "tb_debug_bp_buffer.svh"
   `include "tb_dcache.svh"
   `include "tb_dma_wide.svh"
+  `include "tb_threads.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1769,6 +1794,7 @@ module tb_top;
   `TB_TEST(debug_bp_buffer)
   `TB_TEST_FAMILY(buserr_, test_buserr_reports)
   `TB_TEST(dcache_drain_rate)
+  `TB_TEST(thread_join_halt)
 
   initial begin
     string text;
@@ -1804,6 +1830,7 @@ module tb_top;
     if ($test$plusargs("latency_running")) latency_sleeping = 0;
     if ($test$plusargs("latency_join")) latency_state = ST_JOIN;
     if ($test$plusargs("latency_local")) latency_local = 1;
+    if ($value$plusargs("sched_latency=%d", value)) sched_latency_count = value;
     for (int c = 1; c < NCTX; c++)
       if ($value$plusargs($sformatf("start%0d=%%h", c), value)) begin
         start_ctx[c] = 1;

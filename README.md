@@ -149,12 +149,13 @@ measured it. The targets are the customer's requirements.
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
 | Lint and elaboration | clean | clean, 60,409 cells after flattening | `make lint elab` |
 | Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.5% of line points (983 of 988), 99.6% of branch points (1492 of 1498), three waivers | `make COVERAGE=1 coverage` |
-| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 11 of 11 hit, `c_watch_halt` and `c_step` also in top-level tests | `make COVERAGE=1 coverage` |
+| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 11 of 11 hit, `c_watch_halt`, `c_step`, `c_exit_joiner_queue_full` and `c_queue_full_create_zero` also in top-level tests | `make COVERAGE=1 coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
 | AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
-| Bus-error local interrupt latency on a running secondary, other contexts busy | at most 20 cycles | 5 to 6 cycles | `make test` (`target_irq_local`) |
+| Bus-error local interrupt latency on a secondary, running or asleep in WFI, other contexts busy | at most 20 cycles | 5 to 6 cycles from the local request and 8 to 9 cycles from the error response, running and asleep | `make test` (`target_irq_local`, `target_irq_local_wfi`) |
+| Scheduler local interrupt on joiners while the primary runs, from the first cycle of its condition to the entry and to the first handler issue | 2 cycles, and at most 20 | 2 cycles in all 30 entries, 6 to 11 cycles | `make test` (`sched_irq_latency`, `thread_sched_irq`, `review_r7`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.6% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
@@ -182,7 +183,10 @@ and progress figures come from a checker bound to the merge unit
 (`dv/assert/dkd_merge_wait_chk.sv`). It follows every ready secondary
 operation until it issues, counting the cycles in which its slot kind was free
 to secondaries, asserts that the count never passes 32, and records the first
-issue after every interrupt entry. The utilization test prints each kernel's
+issue after every interrupt entry. A bus-error interrupt is timed from the
+context's local request and from the error response before it, and a
+scheduler interrupt from the first cycle in which the reference model finds
+its condition. The utilization test prints each kernel's
 per-slot rate when it runs alone before it measures the mix. The synthesis figures are before
 placement, and `syn/README.rst` has the full table.
 
@@ -200,9 +204,12 @@ found by a test, a proof or by reading.
   APB halt, resume, step or primary write came in the 64 cycles before, because
   it does not see the cycle in which such a write changes a context's state.
   Near them it accepts an entry when the condition held in the last 32 cycles.
-- The corner case of an exit while a joiner sleeps and the ready queue is full,
-  and a join on a halted thread, are covered only by the scheduler's unit
-  testbench.
+- At the top level, an exit while a joiner sleeps and the ready queue is full
+  (`thread_exit_full`, `thread_queue`) and joins on a halted thread
+  (`thread_join_halt`, `review_r18`) are run only at points that the programs
+  choose. A halt that meets the target's exit step, or a create or exit that
+  meets a halt of the joiner, is left to the random halts of the scheduler's
+  unit testbench.
 - Drains into the D-cache run at one store per three cycles, as specified and
   as `dcache_drain_rate` measures, because one store or SC.W is in flight from
   its read to its write. A context that stores to the cacheable region faster
@@ -329,10 +336,13 @@ found by a test, a proof or by reading.
 - A primary that runs a one-packet loop from the I-TCM holds off DMA to that
   bank for as long as it loops. This is specified, and software parks such a
   context in WFI.
-- The latency of the scheduler local interrupt is not measured. The bus-error
-  interrupt is measured only on a
-  secondary that spins in a one-packet loop, and no test has a bus error
-  arrive while its context sleeps in WFI.
+- The scheduler local interrupt is timed from the condition cycle that the
+  model derives, with the join sleep taken from the state monitor in the
+  design, so a sleep reported late and an interrupt late by the same cycle
+  would still measure two cycles. The bus-error interrupt is timed on context
+  3 only, after a device write error whose response is held 40 cycles, with
+  the context spinning or asleep in WFI, never asleep in a join and never
+  after a D-cache error.
 - Traps and interrupts do not repair the predictor's global history and return
   stack, which costs prediction accuracy only.
 - Packets of the cacheable region whose addresses differ only in bits 30:16
