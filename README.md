@@ -286,8 +286,10 @@ found by a test, a proof or by reading.
   has the figures.
 - The load/store unit, the fetch unit and the pipeline are laid out as their
   submodules. The logic between the submodules of each (about 42,000 cells in
-  all) and the operand bypass (`dkd_bypass`, 80,026 cells in two instances,
-  which has no clock for the SDC) are not in any layout.
+  all) is not in any layout. The operand bypass (`dkd_bypass`) is in `make pnr`
+  at the size of its RD stage instance (16,042 cells) but has only been
+  placed, and its 32-operand instance in the capture path (63,983 cells) has
+  no layout of its own.
 - On the netlist of the fourth full-top synthesis, `s_apb_pready` stayed
   unknown in every cycle after reset in the gate-level run, while the `memory`
   program passed. That netlist was not kept and the cause was not found. The
