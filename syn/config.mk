@@ -44,12 +44,14 @@ export TNS_END_PERCENT = 100
 # register paths of the AXI slave just under zero at the fast corner.
 export HOLD_SLACK_MARGIN = 8
 
-# The blocks that hold fakeram7 macros left up to 26 ps of hold at BC after
-# detailed routing at the macro data pins, whose library hold time is 50 ps,
-# because the routed wires to the macros are faster than the global-route
-# estimate. Hold is repaired to 40 ps in those blocks.
+# The routed wires to the fakeram7 data pins, whose library hold time is 50 ps,
+# are faster than the global-route estimate, so hold at those pins ends below
+# the repair margin at BC after detailed routing. The I-TCM ended 26.1 ps short
+# with an 8 ps margin and 7.6 ps short with 40 ps, which gains about 0.6 ps of
+# routed slack for each ps of margin. Hold is repaired to 80 ps in the blocks
+# with macros, which by that trend leaves about 15 ps at BC.
 ifneq ($(filter dkd_itcm dkd_dtcm dkd_icache dkd_dcache,$(DKD_BLOCK)),)
-export HOLD_SLACK_MARGIN = 40
+export HOLD_SLACK_MARGIN = 80
 endif
 
 # The system registers left 5.1 ps of hold at BC after detailed routing on
