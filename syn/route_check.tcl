@@ -10,14 +10,14 @@ dkd_report_timing $::env(WORK_HOME)/timing_route.txt
 dkd_write_summary $::env(WORK_HOME)/summary_route.txt
 
 # router violations and open nets
+# The router writes its report even without violations. Without the report the
+# drc line is left out, so the summary check fails instead of counting zero.
+set summary [open $::env(WORK_HOME)/summary_route.txt a]
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-set drc_count 0
 if { [file exists $drc_file] } {
   set channel [open $drc_file r]
-  set drc_count [regexp -all -line {^\s*violation type} [read $channel]]
+  puts $summary "drc [regexp -all -line {^\s*violation type} [read $channel]]"
   close $channel
 }
-set summary [open $::env(WORK_HOME)/summary_route.txt a]
-puts $summary "drc $drc_count"
 puts $summary "routed [design_is_routed]"
 close $summary
