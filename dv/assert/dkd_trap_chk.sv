@@ -197,3 +197,57 @@ bind dkd_trap dkd_trap_chk u_trap_chk (
     .irq_ack      (irq_ack),
     .rt_irq       (rt_irq)
 );
+
+module dkd_trap_commit_chk #(
+    parameter int CTX_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic load_wait,
+    input logic ls_wb_done,
+    input logic ls_wb_fault,
+    input logic ev_commit,
+    input logic kill_ctx
+);
+
+  logic wait_done;
+  assign wait_done = load_wait && ls_wb_done && !ls_wb_fault;
+
+  // A waiting operation issues last in its packet, so the packet is complete when the wait
+  // ends. It must commit in that cycle unless the context is flushed.
+  a_wait_done_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_done |-> ev_commit || kill_ctx)
+  else $error("context %0d: a wait ended at wb with neither a commit nor a flush", CTX_ID);
+
+  // completions seen
+  longint done_commit = 0;
+  longint done_kill = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && wait_done && ev_commit) done_commit++;
+    if (rst_n && wait_done && kill_ctx) done_kill++;
+  end
+
+  final
+    if (done_commit + done_kill != 0)
+      $display(
+          "trap checker: %0d waits of context %0d ended at wb, %0d committed and %0d flushed",
+          done_commit + done_kill,
+          CTX_ID,
+          done_commit,
+          done_kill
+      );
+
+endmodule
+
+bind dkd_trap_commit dkd_trap_commit_chk #(
+    .CTX_ID(CTX_ID)
+) u_trap_commit_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .load_wait  (wait_reg),
+    .ls_wb_done (ls_wb_done),
+    .ls_wb_fault(ls_wb_fault),
+    .ev_commit  (ev_commit),
+    .kill_ctx   (kill_ctx)
+);
