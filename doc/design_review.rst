@@ -89,8 +89,8 @@ that none does yet.
    * - R15
      - An interrupt flushes a primary device read that is presented on AR but not yet accepted, and its data is lost.
      - data corruption
-     - A device read is irrevocable from the first cycle of ARVALID, and its packet commits before the entry.
-     - ``review_r15``, ``review_r15_sparse``, ``review_r15_arstall``
+     - A device read is irrevocable from the first cycle of ARVALID, and its packet commits in the cycle the read completes, before the entry.
+     - ``review_r15``, ``review_r15_sparse``, ``review_r15_arstall``, and in every top-level test the trap checker's ``a_wait_done_ends``
    * - R16
      - FENCE completes while a device write has no response, so another context can read the old device value.
      - data corruption

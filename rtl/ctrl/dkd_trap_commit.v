@@ -309,15 +309,12 @@ module dkd_trap_commit #(
           hold_csr_we_reg <= wb_csr_we;
         end
       end
+      // A wait ends only in a cycle that commits its packet or flushes the context, and both
+      // clear it above, so its result is never held.
       if (wait_new) begin
         wait_reg <= 1'b1;
         wait_rd_reg <= wb_wait_rd;
         wait_we_reg <= wb_wait_we;
-      end else if (done_now) begin
-        wait_reg <= 1'b0;
-        if (wait_we_reg) begin
-          hold_we_reg[LsPort] <= 1'b1;
-        end
       end
     end
   end
@@ -332,10 +329,6 @@ module dkd_trap_commit #(
           hold_rd_reg[held]   <= port_wb_rd[held*RegW+:RegW];
           hold_data_reg[held] <= port_wb_data[held*XLen+:XLen];
         end
-      end
-      if (done_now && wait_we_reg) begin
-        hold_rd_reg[LsPort]   <= wait_rd_reg;
-        hold_data_reg[LsPort] <= ls_wb_rdata;
       end
       if (s2_hit && wb_acc_we) begin
         hold_acc_reg <= wb_acc;

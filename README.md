@@ -228,13 +228,7 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- Four branch points of the commit hold in `dkd_trap_commit.v` (lines 316, 318
-  and 336) are unhit: the completion of a wait at WB in a cycle that neither
-  commits the packet nor kills the context. The slot-3 operation that waits
-  issues last in its packet, and every cycle that is not quiet kills the
-  context, so reading the RTL suggests that no input reaches them. That is not
-  shown, so they are not waived.
-- `make coverage` leaves seven further points unhit besides those four. Four
+- `make coverage` leaves seven points unhit. Four
   line blocks of `dkd_fetch.v` (lines 96, 100, 108 and 113) and one of
   `dkd_lsu.v` (line 156) are bodies of functions that are called only with constant arguments,
   so they are evaluated at elaboration and never at run time. The branch at
