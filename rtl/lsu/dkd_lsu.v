@@ -134,7 +134,6 @@ module dkd_lsu (
   localparam integer Ctx = `DKD_NCTX;
   localparam integer CtxW = `DKD_CTX_W;
   localparam integer SeqW = `DKD_SEQ_W;
-  localparam [SeqW-1:0] SeqWindow = 1 << (SeqW - 1);
   localparam integer CauseW = `DKD_CAUSE_W;
   localparam integer TcmAw = `DKD_DTCM_AW;
   localparam integer WordW = TcmAw - 2;
@@ -152,16 +151,6 @@ module dkd_lsu (
   localparam [31:0] DtcmBase = `DKD_DTCM_BASE;
   localparam [31:0] SysBase = `DKD_SYS_BASE;
   localparam [31:0] DevBase = `DKD_DEV_BASE;
-
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
-    end
-  endfunction
 
   function automatic [Ctx-1:0] round_robin;
     input [Ctx-1:0] request;

@@ -228,14 +228,14 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- `make coverage` leaves seven points unhit. Four
-  line blocks of `dkd_fetch.v` (lines 96, 100, 108 and 113) and one of
-  `dkd_lsu.v` (line 156) are bodies of functions that are called only with constant arguments,
-  so they are evaluated at elaboration and never at run time. The branch at
-  line 94 of `dkd_lsu_resv.v` (an LR.W bank read in the same cycle as another
-  context's drain to its granule) and the else branch at line 363 of
-  `dkd_mshr.v` (a write-back error report that waits a cycle for its turn) can
-  be reached by an input, but no test reaches them.
+- `make coverage` leaves two points unhit. The branch at line 94 of
+  `dkd_lsu_resv.v` (an LR.W bank read in the same cycle as another context's
+  drain to its granule) and the else branch at line 363 of `dkd_mshr.v` (a
+  write-back error report that waits a cycle for its turn) can be reached by
+  an input, but no test reaches them. The four line blocks of `dkd_fetch.v`
+  at lines 96, 100, 108 and 113 are waived, because they are bodies of
+  functions that are called only with constant arguments and so are
+  evaluated at elaboration and never at run time.
 - A halt or step of a secondary is taken only once its partly issued packet
   has finished, and that packet needs slots the primary leaves free. A primary
   that takes the same slot every cycle, such as a one-packet loop with a load,
