@@ -106,4 +106,8 @@ that none does yet.
      - data corruption
      - Join sleeps while the target is queued or holds a context in any state, and returns at once only for an exited or unknown identifier.
      - ``review_r18``, ``thread_chain``, ``unit/sched``, and with halts and resumes over APB ``thread_join_halt``
-
+   * - R19
+     - A primary takes slot 3 in every packet while a secondary's split packet waits for slot 3, so an interrupt or debug halt of that secondary never takes effect.
+     - hang of interrupt entry and debug halt
+     - The entry or halt flushes the partly issued packet, which has committed nothing, and the packet is fetched again and issues from its start after MRET or the resume.
+     - ``split_hold_halt``, ``split_hold_irq``

@@ -79,6 +79,14 @@ package dkd_model_pkg;
   // that commit up to then retire
   localparam int HALT_REACH = 2;
 
+  // the halt is taken in the cycle after it reaches the trap logic, and
+  // DBG_STATUS shows the context halted from the cycle after that
+  localparam int HALT_SHOWN = 4;
+
+  // sampling of an edge to the first issue of the handler on a secondary, so
+  // the entry itself is due by then at the latest
+  localparam int IRQ_SECONDARY_LIMIT = 20;
+
   localparam bit [31:0] MSTATUS_MASK = 32'h0000_1888;
   localparam bit [31:0] MIE_MASK = 32'h0003_0800;
   localparam bit [31:0] MISA_VALUE = 32'h4000_1100;
@@ -407,6 +415,8 @@ package dkd_model_pkg;
     bit [5:0] halt_cause[NCTX];
     bit halt_unseen[NCTX];
     longint halts[NCTX];
+    longint halt_late_at[NCTX];
+    longint status_bounded;
 
     // committed stores that have not drained, and recent writes of the d-tcm
     // and the cacheable region. The testbench drains them in the design's
@@ -428,6 +438,14 @@ package dkd_model_pkg;
     int irq_edges[64];
     longint irq_last_high[64];
     longint now;
+
+    // interrupt entries timed against the secondary bound
+    longint irq_due[NCTX];
+    int irq_due_source[NCTX];
+    longint irq_steady_from[NCTX];
+    longint irq_config_at;
+    longint irqs_bounded;
+    string irq_late;
 
     // traffic and late results
     err_window_t err_windows[$];
@@ -534,6 +552,14 @@ package dkd_model_pkg;
       irq_prev = 0;
       foreach (irq_edges[n]) irq_edges[n] = 0;
       foreach (irq_last_high[n]) irq_last_high[n] = -1000;
+      foreach (irq_due[c]) begin
+        irq_due[c] = -1;
+        irq_due_source[c] = 0;
+        irq_steady_from[c] = 0;
+      end
+      irq_config_at = 0;
+      irqs_bounded = 0;
+      irq_late = "";
       dev_reads.delete();
       shared_writes.delete();
       ready.delete();
@@ -552,6 +578,7 @@ package dkd_model_pkg;
       sched_blur_until = 0;
       scheds_timed = 0;
       halts_timed = 0;
+      status_bounded = 0;
       late_err = "";
       sys_store_commit = 0;
       creates = 0;
@@ -736,6 +763,7 @@ package dkd_model_pkg;
 
     // debug and host side effects
     function void set_pc(int c, bit [31:0] value);
+      irq_touch(c);
       pc[c] = {value[31:4], 4'h0};
       resv_valid[c] = 0;
     endfunction
@@ -753,6 +781,7 @@ package dkd_model_pkg;
     function void sys_write(bit [15:0] offset, bit [31:0] data, bit [3:0] strb);
       bit [15:0] w = {offset[15:2], 2'b00};
       bit [31:0] v;
+      if (w == 16'h0004 || (w >= 16'h1000 && w <= 16'h111C)) irq_config_changed();
       if (w == 16'h0004) begin
         if (strb[0]) begin
           sched_blur(0);
@@ -825,8 +854,12 @@ package dkd_model_pkg;
 
     function void sample_irq(bit [63:0] src, longint cycle);
       now = cycle;
+      irq_overdue(cycle);
       for (int n = 0; n < 64; n++) begin
-        if (src[n] && !irq_prev[n]) irq_edges[n]++;
+        if (src[n] && !irq_prev[n]) begin
+          irq_edges[n]++;
+          irq_arm(n, cycle);
+        end
         if (src[n]) irq_last_high[n] = cycle;
       end
       irq_prev = src;
@@ -890,6 +923,8 @@ package dkd_model_pkg;
     endfunction
 
     function void csr_write(int c, bit [11:0] n, bit [31:0] v);
+      irq_touch(c);
+      if (n == CSR_PRIMARY) irq_config_changed();
       case (n)
         CSR_MSTATUS: mstatus[c] = v & MSTATUS_MASK;
         CSR_MIE: mie[c] = v & MIE_MASK;
@@ -1144,6 +1179,7 @@ package dkd_model_pkg;
 
       err = "";
       r = '0;
+      irq_touch(c);
       sched_advance(now);
       if (late_err != "") begin
         err = late_err;
@@ -1572,6 +1608,7 @@ package dkd_model_pkg;
     endfunction
 
     function void start_thread(int c, thread_t t);
+      irq_touch(c);
       state[c] = ST_RUN;
       pc[c] = t.entry;
       x[c][10] = t.arg;
@@ -1610,6 +1647,7 @@ package dkd_model_pkg;
       int head = -1;
       thread_t t;
       div_result_t d;
+      irq_touch(c);
       exits++;
       while (div_queue[c].size() != 0) begin
         d = div_queue[c].pop_back();
@@ -1817,6 +1855,8 @@ package dkd_model_pkg;
       bit enabled;
 
       code = int'(o.cause[6:0]);
+      if (irq_due[c] >= 0) irqs_bounded++;
+      irq_touch(c);
       sched_advance(now);
       if (!o.trap || o.cause[31] != 1'b1 || o.cause[30:7] != 0)
         err = {err, $sformatf(" malformed interrupt cause %08x;", o.cause)};
@@ -1883,6 +1923,69 @@ package dkd_model_pkg;
       irqs[c]++;
       settle(c);
       return err;
+    endfunction
+
+    // a partly issued secondary packet does not hold an entry off, so an edge
+    // that a secondary can take must be entered in time for its handler to
+    // issue within IRQ_SECONDARY_LIMIT cycles of sampling. Only a context that
+    // has retired nothing and had its interrupt state left alone for
+    // IRQ_LEVEL_WINDOW cycles is timed, such as one whose packet waits for a
+    // slot, because the model does not see when the design's view of a change
+    // catches up
+    function void irq_touch(int c);
+      irq_steady_from[c] = now;
+      irq_due[c] = -1;
+    endfunction
+
+    function void irq_config_changed();
+      irq_config_at = now;
+      foreach (irq_due[c]) irq_due[c] = -1;
+    endfunction
+
+    // first packet of the context that is not passed over
+    function bit [31:0] oldest_packet(int c);
+      bit [31:0] p = pc[c];
+      for (int n = 0; n < 4096 && packet_empty_at(p); n++) p += 16;
+      return p;
+    endfunction
+
+    // the oldest packet may wait at wb with an operation that cannot be
+    // revoked for a time that depends on the bus: a device or system-register
+    // load, or any SC.W, since a cacheable one cannot be flushed once it asked
+    function bit boundary_may_wait(int c);
+      bit [31:0] p = oldest_packet(c);
+      bit [31:0] op3;
+      int kind = irrevocable_kind(c, p);
+      if (kind == 1 || kind == 2) return 1;
+      if (!fetch_ok(p)) return 0;
+      op3 = fetch_word(p + 12);
+      return op3[6:0] == 7'h2F && op3[31:27] == 5'b00011;
+    endfunction
+
+    function void irq_arm(int n, longint cycle);
+      int c = int'(intc_cfg[n][9:8]);
+      bit [31:0] vector = {mtvec[c][31:4], 4'h0};
+      if (!intc_cfg[n][4] || !intc_cfg[n][5] || intc_cfg[n][3:0] <= thresh[c]) return;
+      if (!level_known[c] || intc_cfg[n][3:0] <= level[c][3:0]) return;
+      if (!mie[c][11] || !(mstatus[c][3] || priv[c] == PRIV_U)) return;
+      if (c == int'(primary) || (state[c] != ST_RUN && state[c] != ST_WFI)) return;
+      if (halt_request[c] || halt_unseen[c] || stepping[c]) return;
+      if (cycle - irq_steady_from[c] < IRQ_LEVEL_WINDOW || cycle - irq_config_at < IRQ_LEVEL_WINDOW) return;
+      if (mtvec[c][1:0] == 2'b01) vector = vector + 64 * (16 + n);
+      if (vector >= ITCM_BASE + ITCM_SIZE) return;
+      if (boundary_may_wait(c) || irrevocable_kind(c, oldest_packet(c)) == 3) return;
+      if (irq_due[c] >= 0) return;
+      irq_due[c] = cycle + IRQ_SECONDARY_LIMIT;
+      irq_due_source[c] = n;
+    endfunction
+
+    function void irq_overdue(longint cycle);
+      for (int c = 0; c < NCTX; c++) begin
+        if (irq_due[c] < 0 || cycle <= irq_due[c]) continue;
+        irq_late = {irq_late, $sformatf(" context %0d has not entered the handler of source %0d sampled in cycle %0d, due by cycle %0d;",
+                                        c, irq_due_source[c], irq_due[c] - IRQ_SECONDARY_LIMIT, irq_due[c])};
+        irq_due[c] = -1;
+      end
     endfunction
 
     function string check_div(int c, bit [4:0] rd, bit [31:0] data, output bit [31:0] pc_of);
@@ -1987,6 +2090,7 @@ package dkd_model_pkg;
         dbg_sel[c] = 0;
         halt_request[c] = 0;
         halt_late[c] = 0;
+        halt_late_at[c] = -1;
         halt_at[c] = -1;
         halt_by_store[c] = 0;
         apb_halt_cycle[c] = -1;
@@ -2130,6 +2234,7 @@ package dkd_model_pkg;
       if (halt_late[c] == 0 && (kind == 1 || kind == 2 ||
                                 ((kind == 3 || irq) && now == halt_at[c] + HALT_REACH + 1))) begin
         halt_late[c]++;
+        halt_late_at[c] = now;
         return err;
       end
       halt_late[c]++;
@@ -2139,6 +2244,7 @@ package dkd_model_pkg;
 
     function void request_halt(int c);
       longint written = apb_halt_cycle[c];
+      irq_touch(c);
       if (!sys_store_commit) apb_halt_cycle[c] = -1;
       sched_blur(c);
       debug_settle(c);
@@ -2151,6 +2257,7 @@ package dkd_model_pkg;
       if (state[c] == ST_HALT) return;
       halt_request[c] = 1;
       halt_late[c] = 0;
+      halt_late_at[c] = -1;
       halt_by_store[c] = sys_store_commit;
       halt_at[c] = (!sys_store_commit && written >= now - 1) ? written : -1;
     endfunction
@@ -2163,9 +2270,28 @@ package dkd_model_pkg;
     endfunction
 
 
+    // a DBG_STATUS read in its access cycle. A requested halt of a running
+    // context shows from HALT_SHOWN cycles after the write, or two cycles after
+    // the one packet or entry that it lets through, unless the oldest packet
+    // may wait at wb for the bus
+    function string status_seen(int c, longint cycle, bit [31:0] value);
+      longint due;
+      if (!halt_request[c] || halt_at[c] < 0 || state[c] != ST_RUN || boundary_may_wait(c)) return "";
+      due = halt_at[c] + HALT_SHOWN;
+      if (halt_late_at[c] >= 0 && halt_late_at[c] + 2 > due) due = halt_late_at[c] + 2;
+      if (cycle < due) return "";
+      if (value[6:4] == 3'(ST_HALT)) begin
+        status_bounded++;
+        return "";
+      end
+      return $sformatf(" DBG_STATUS %08x read in cycle %0d, the halt written in cycle %0d is taken by then and shows from cycle %0d;",
+                       value, cycle, halt_at[c], due);
+    endfunction
+
     // a resume of a context that the model still sees running ends a halt that
     // nobody observed, as when a program halts and resumes another context
     function void request_resume(int c);
+      irq_touch(c);
       sched_blur(c);
       debug_settle(c);
       if (state[c] == ST_HALT) begin
@@ -2180,6 +2306,7 @@ package dkd_model_pkg;
     endfunction
 
     function void request_step(int c);
+      irq_touch(c);
       sched_blur(c);
       debug_settle(c);
       if (state[c] != ST_HALT) return;
@@ -2238,6 +2365,7 @@ package dkd_model_pkg;
     endfunction
 
     function void dbg_item_write(int c, bit [15:0] sel, bit [31:0] value);
+      irq_touch(c);
       if (sel < 16'h0020) begin
         if (sel != 0) x[c][sel[4:0]] = value;
       end else if (sel < 16'h0028) begin

@@ -230,6 +230,66 @@ module dkd_model_selftest;
     expect32("cacheable sc writes memory at once", iss.cmem[30'h2000_0040], 32'h0);
   endtask
 
+  // a requested halt of a running context shows in DBG_STATUS from HALT_SHOWN
+  // cycles after its write, and an edge that a waiting secondary can take is
+  // entered by the latency bound
+  task automatic bound_checks();
+    retire_t entry = '0;
+    string err;
+    iss = new();
+    next_addr = 32'h900;
+    iss.state[1] = ST_RUN;
+    iss.x[1][8] = 32'h0002_0000;
+    iss.pc[1] = place(addi(5, 5, 1), addi(6, 6, 1), NOP, sw(5, 8, 0));
+    iss.now = 1000;
+    iss.halt_written(1, 1000);
+    iss.request_halt(1);
+    expect_true("running before the halt shows is accepted", iss.status_seen(1, 1003, 32'h0000_0010) == "");
+    expect_true("running once the halt shows is flagged", iss.status_seen(1, 1000 + HALT_SHOWN, 32'h0000_0010) != "");
+    expect_true("halted once the halt shows is accepted", iss.status_seen(1, 1000 + HALT_SHOWN, 32'h0000_0041) == "");
+    err = iss.halt_seen(1, 32'h1, iss.pc[1]);
+    expect_true({"halt of the waiting packet accepted:", err}, err == "");
+    iss.x[1][8] = DEV_BASE;
+    iss.pc[1] = place(NOP, NOP, NOP, lw(9, 8, 0));
+    iss.state[1] = ST_RUN;
+    iss.now = 1100;
+    iss.halt_written(1, 1100);
+    iss.request_halt(1);
+    expect_true("a device load may hold the halt", iss.status_seen(1, 1200, 32'h0000_0010) == "");
+
+    iss = new();
+    iss.state[1] = ST_RUN;
+    iss.x[1][8] = 32'h0002_0000;
+    iss.pc[1] = place(addi(5, 5, 1), NOP, NOP, sw(5, 8, 0));
+    iss.mie[1] = 32'h0000_0800;
+    iss.mstatus[1] = 32'h8;
+    iss.mtvec[1] = 32'h0000_0800;
+    iss.intc_cfg[9] = 32'h0000_0133;
+    iss.sample_irq(64'h0, 2000);
+    iss.sample_irq(64'h200, 2001);
+    for (longint t = 2002; t <= 2001 + IRQ_SECONDARY_LIMIT; t++) iss.sample_irq(64'h0, t);
+    expect_true("no entry yet within the bound", iss.irq_late == "");
+    iss.sample_irq(64'h0, 2002 + IRQ_SECONDARY_LIMIT);
+    expect_true("an entry held past the bound is flagged", iss.irq_late != "");
+    iss.irq_late = "";
+    iss.sample_irq(64'h200, 2100);
+    for (longint t = 2101; t < 2110; t++) iss.sample_irq(64'h0, t);
+    entry.trap = 1;
+    entry.irq = 1;
+    entry.cause = 32'h8000_0019;
+    entry.pc = iss.pc[1];
+    entry.next_pc = 32'h0000_0800;
+    iss.now = 2110;
+    err = iss.take_irq(1, entry);
+    expect_true({"entry within the bound accepted:", err}, err == "");
+    iss.mstatus[1] = 32'h8;
+    for (longint t = 2110; t < 2120; t++) iss.sample_irq(64'h0, t);
+    iss.sample_irq(64'h200, 2120);
+    for (longint t = 2121; t < 2200; t++) iss.sample_irq(64'h0, t);
+    expect_true("an entry in time is not flagged", iss.irq_late == "");
+    expect_true("an edge soon after the entry is not timed", iss.irqs_bounded == 1 && iss.irq_due[1] < 0);
+  endtask
+
   task automatic sched_timing_checks();
     retire_t entry = '0;
     string err;
@@ -900,6 +960,7 @@ module dkd_model_selftest;
     drain_checks();
     cache_drain_checks();
     thread_checks();
+    bound_checks();
 
     $display("model self-test: %0d checks, %0d failures", checks, failures);
     $display("%0d passed, %0d failed", checks - failures, failures);

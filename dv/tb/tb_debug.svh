@@ -57,8 +57,8 @@
     debug_halts++;
   endtask
 
-  // once the program has ended the primary's last loop can hold the slot that the context needs,
-  // so the wait gives up then and halt_all takes the halt over
+  // a step runs its packet to the end, and once the program has ended the primary's last loop can
+  // hold the slot that the packet needs, so the wait gives up then and halt_all takes the halt over
   task automatic do_poll_halted(int c, output bit [31:0] halted);
     bit [31:0] status = 0;
     while (!status[0] && !end_seen) apb_read(dbg_reg(c, DBG_STATUS), status);
@@ -868,9 +868,10 @@
       repeat (100 + random_below(300)) tick();
       c = 1 + random_below(NCTX - 1);
       if (!debug_traffic_on || end_seen || iss.state[c] != ST_RUN || iss.retired[c] < 100) continue;
+      // a halt is not held off by a partly issued packet, so it is awaited with the usual bound
       host_write(dbg_reg(c, DBG_CTRL), 32'h1);
-      dbg_poll_halted(c, halted);
-      if (!halted) continue;
+      dbg_wait_halted(c);
+      halted = 1;
       dbg_item_read(c, 16'd8, base);
       for (int i = 0; i < 3; i++) dbg_item_read(c, 16'(10 + random_below(8)), data);
       dbg_item_read(c, SEL_CSR + 16'(CSR_MEPC), data);

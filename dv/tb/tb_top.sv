@@ -353,6 +353,10 @@ module tb_top;
         iss.dev_reads.push_back(read);
       end
       if (rst_n) iss.sample_irq(irq_src, dkd_tb_pkg::cycle);
+      if (iss.irq_late != "") begin
+        if (dkd_tb_pkg::checking) dkd_tb_pkg::fail({"interrupt entry late:", iss.irq_late});
+        iss.irq_late = "";
+      end
     end
     if (end_valid && !end_seen) begin
       end_seen <= 1'b1;
@@ -1740,6 +1744,7 @@ module tb_top;
   `include "tb_dcache.svh"
   `include "tb_dma_wide.svh"
   `include "tb_threads.svh"
+  `include "tb_split_hold.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1795,6 +1800,7 @@ module tb_top;
   `TB_TEST_FAMILY(buserr_, test_buserr_reports)
   `TB_TEST(dcache_drain_rate)
   `TB_TEST(thread_join_halt)
+  `TB_TEST_FAMILY(split_hold_, test_split_hold)
 
   initial begin
     string text;

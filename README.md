@@ -156,11 +156,13 @@ measured it. The targets are the customer's requirements.
 | Latency on a secondary asleep in a join, other contexts busy | at most 20 cycles | 8 to 11 cycles | `make test` (`target_irq_join`, `target_irq_join_bp`) |
 | Bus-error local interrupt latency on a secondary, running or asleep in WFI, other contexts busy | at most 20 cycles | 5 to 6 cycles from the local request and 8 to 9 cycles from the error response, running and asleep | `make test` (`target_irq_local`, `target_irq_local_wfi`) |
 | Scheduler local interrupt on joiners while the primary runs, from the first cycle of its condition to the entry and to the first handler issue | 2 cycles, and at most 20 | 2 cycles in all 30 entries, 6 to 11 cycles | `make test` (`sched_irq_latency`, `thread_sched_irq`, `review_r7`) |
+| Latency on a running secondary whose packet waits for slot 3 behind the primary | at most 20 cycles | 8 to 9 cycles over 6 interrupts | `make test` (`split_hold_irq`) |
 | Slot utilization, FIR primary and three control secondaries | at least 70% | 92.6% | `make test` (`target_util_mix`) |
 | Longest wait of a ready secondary operation in free cycles | at most 32 | 2 | `make test` (`target_progress`, `target_progress_dma`, `target_progress_irq`) |
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
 | All eight AXI read IDs outstanding at once under backpressure, and primary retire cycles that differ from its run alone | 8, and 0 | 8, in 26 cycles, 0 of 2,015 packets, with the primary's device reads answered at a fixed latency | `make test` (`isolation_reads`) |
 | The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
+| The same with a secondary halted, stepped or interrupted while its packet waits for slot 3 | 0 | 0 of 21,054 packets in each test | `make test` (`split_hold_halt`, `split_hold_irq`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
 | Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 39 killed and 1 waived of 40 rows on the final RTL | `make COVERAGE=1 mutants-ci` |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
@@ -236,14 +238,16 @@ found by a test, a proof or by reading.
   at lines 96, 100, 108 and 113 are waived, because they are bodies of
   functions that are called only with constant arguments and so are
   evaluated at elaboration and never at run time.
-- A halt or step of a secondary is taken only once its partly issued packet
-  has finished, and that packet needs slots the primary leaves free. A primary
-  that takes the same slot every cycle, such as a one-packet loop with a load,
-  store or branch, therefore holds such a halt off for as long as it runs.
-  Likewise a debug read or write of an I-TCM word waits, with `pready` low,
-  while the primary fetches from its bank every cycle. The debug tests give
-  the primary loops that leave slot 3 and each I-TCM bank free at times, and
-  the debug traffic of `isolation_debug` reads D-TCM words only.
+- A step of a secondary ends only once its packet has issued whole, and that
+  packet needs slots the primary leaves free. A primary that takes the same
+  slot every cycle, such as a one-packet loop with a load, store or branch,
+  therefore holds the step off for as long as it runs. A halt written during
+  such a step is taken at the next boundary and drops the partly issued
+  packet (`split_hold_halt`). Likewise a debug read or write of an I-TCM word
+  waits, with `pready` low, while the primary fetches from its bank every
+  cycle. The debug tests give the primary loops that leave slot 3 and each
+  I-TCM bank free at times, and the debug traffic of `isolation_debug` reads
+  D-TCM words only.
 - A context keeps at most three AXI read IDs busy at once, so
   `target_irq_sec_miss` reaches five read IDs only because the primary joins
   the two busy secondaries and misses in both caches itself. All eight read
@@ -257,6 +261,14 @@ found by a test, a proof or by reading.
   model clears the request when the resume commits. The model does not check
   that a device read which completes after a halt was presented on AXI before
   the halt reached the trap logic.
+- The model times an interrupt entry of a secondary against the 20-cycle
+  bound only when the context has retired nothing and its interrupt state has
+  been left alone for 32 cycles, as when its packet waits for a slot. It
+  checks a requested halt in every `DBG_STATUS` read from four cycles after
+  the write, but on the state field only, and skips the check while the
+  context's oldest packet is a device or system-register load or an SC.W.
+  The halted and quiet bit is checked against that bound only in
+  `split_hold_halt`, whose secondary has nothing outstanding.
 - Debug reads of TCM words are compared with the model only where the tests
   read data of a halted context.
 - The top-level random programs use DCLEAN and DFLUSH but not DINVAL, whose
