@@ -731,6 +731,11 @@ pending. If the interrupt can be taken, the entry is made directly, because
 nothing of the context is in flight. Vectors are four packets apart, so the
 handler's first packet need not hold a jump.
 
+A running secondary is bound by the same 20 cycles from sampling to the first
+issue of the handler as a sleeping one, whether or not it has a partly issued
+packet, unless its oldest packet waits at WB with an operation that can no
+longer be revoked.
+
 Debug
 -----
 
@@ -749,12 +754,16 @@ longer be revoked: a device or system-register load whose read was presented,
 an SC.W that writes, or a thread operation that the scheduler answers in that
 cycle. The halt then flushes every packet that has not committed. An
 interrupt that is due at the same boundary is entered first, as the interface
-description says.
+description says. A context with no divide or load outstanding shows halted
+and quiet in ``DBG_STATUS`` from four cycles after the write, or two cycles
+after the packet or interrupt entry that the halt lets through.
 
 A step of a halted context runs exactly one packet and halts again with cause
 step. A secondary packet that splits across cycles counts as one packet, and a
 packet of four nops, which the merge unit passes over, does not count. No
-further packet of the context issues until the halt. A stepped packet that
+further packet of the context issues until the halt. A halt written while a
+step has not finished is a request halt (cause request), and it drops a partly
+issued stepped packet like any other halt. A stepped packet that
 waits at WB, such as a device load, completes first, and a trap taken by the
 stepped packet counts as the step, so the context halts with its PC at the
 handler's first packet. The first packet after a resume or a step is not
