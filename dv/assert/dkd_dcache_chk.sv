@@ -135,7 +135,9 @@ module dkd_mshr_chk #(
     input logic                   dc_wb_resp_valid,
     input logic [            1:0] dc_wb_resp_tag,
     input logic                   alloc_valid,
-    input logic [            1:0] alloc_id
+    input logic [            1:0] alloc_id,
+    input logic                   err_taken,
+    input logic [            1:0] err_id
 );
 
   localparam logic [2:0] MsFree = 3'd0;
@@ -232,6 +234,12 @@ module dkd_mshr_chk #(
   c_mshr_full :
   cover property (@(posedge clk) disable iff (!rst_n) all_busy(ms_state_reg));
 
+  // a write-back error left waiting for its report
+  wire [EBS-1:0] err_report = err_taken ? EBS'(1) << err_id : '0;
+
+  c_wb_err_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) (eb_err_reg & ~err_report) != '0);
+
 endmodule
 
 bind dkd_dcache dkd_dcache_chk #(
@@ -303,5 +311,7 @@ bind dkd_mshr dkd_mshr_chk #(
     .dc_wb_resp_valid(dc_wb_resp_valid),
     .dc_wb_resp_tag  (dc_wb_resp_tag),
     .alloc_valid     (alloc_valid),
-    .alloc_id        (alloc_id)
+    .alloc_id        (alloc_id),
+    .err_taken       (err_taken),
+    .err_id          (err_id)
 );

@@ -1,23 +1,29 @@
 module dkd_lsu_chk #(
-    parameter int CTX   = 4,
-    parameter int CTX_W = 2
+    parameter int CTX     = 4,
+    parameter int CTX_W   = 2,
+    parameter int INDEX_W = 13
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             ls_ex2_valid,
-    input logic             ls_ex2_done,
-    input logic             ls_ex2_wait,
-    input logic             ls_ex2_fault,
-    input logic [  CTX-1:0] ls_wb_irrevocable,
-    input logic             dr_valid,
-    input logic [CTX_W-1:0] dr_ctx,
-    input logic             sr_valid,
-    input logic             sr_write,
-    input logic [CTX_W-1:0] sr_owner,
-    input logic [  CTX-1:0] sb_pop,
-    input logic [  CTX-1:0] head_valid,
-    input logic             ex1_in_tcm,
-    input logic             ex1_sum_in_tcm
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ls_ex2_valid,
+    input logic                   ls_ex2_done,
+    input logic                   ls_ex2_wait,
+    input logic                   ls_ex2_fault,
+    input logic [        CTX-1:0] ls_wb_irrevocable,
+    input logic                   dr_valid,
+    input logic [      CTX_W-1:0] dr_ctx,
+    input logic                   sr_valid,
+    input logic                   sr_write,
+    input logic [      CTX_W-1:0] sr_owner,
+    input logic [        CTX-1:0] sb_pop,
+    input logic [        CTX-1:0] head_valid,
+    input logic                   ex1_in_tcm,
+    input logic                   ex1_sum_in_tcm,
+    input logic                   lr_read,
+    input logic [      CTX_W-1:0] lr_ctx,
+    input logic [    INDEX_W-1:0] lr_index,
+    input logic [        CTX-1:0] wr_done,
+    input logic [CTX*INDEX_W-1:0] wr_index
 );
 
   // ex2 answers at most one way, and only for a valid operation
@@ -44,11 +50,25 @@ module dkd_lsu_chk #(
   a_tcm_decode :
   assert property (@(posedge clk) disable iff (!rst_n) ex1_in_tcm == ex1_sum_in_tcm);
 
+  // an lr.w bank read in the cycle of another context's drain to its granule
+  function automatic logic lr_drain_meet(input logic [CTX_W-1:0] ctx, input logic [INDEX_W-1:0] index,
+                                         input logic [CTX-1:0] done, input logic [CTX*INDEX_W-1:0] written);
+    lr_drain_meet = 1'b0;
+    for (int d = 0; d < CTX; d++) begin
+      if (done[d] && d != int'(ctx) && written[d*INDEX_W+:INDEX_W] == index) lr_drain_meet = 1'b1;
+    end
+  endfunction
+
+  c_lr_drain_meet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lr_read && lr_drain_meet(lr_ctx, lr_index, wr_done, wr_index));
+
 endmodule
 
 bind dkd_lsu dkd_lsu_chk #(
-    .CTX  (Ctx),
-    .CTX_W(CtxW)
+    .CTX    (Ctx),
+    .CTX_W  (CtxW),
+    .INDEX_W(TcmAw - 4)
 ) u_lsu_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -65,5 +85,10 @@ bind dkd_lsu dkd_lsu_chk #(
     .sb_pop(sb_pop),
     .head_valid(head_valid),
     .ex1_in_tcm(u_ex.ex1_in_tcm),
-    .ex1_sum_in_tcm(u_ex.ex1_region == RegionTcm)
+    .ex1_sum_in_tcm(u_ex.ex1_region == RegionTcm),
+    .lr_read(u_resv.lr_read),
+    .lr_ctx(u_resv.lr_ctx),
+    .lr_index(u_resv.lr_index),
+    .wr_done(wr_done),
+    .wr_index(wr_index)
 );

@@ -13,6 +13,7 @@ dv/assert/apb_slave_chk.sv
 dv/assert/dkd_top_chk.sv
 dv/assert/dkd_sched_chk.sv
 dv/assert/dkd_dcache_chk.sv
+dv/assert/dkd_lsu_chk.sv
 dv/assert/dkd_merge_wait_chk.sv
 dv/assert/dkd_icache_chk.sv
 dv/assert/dkd_pipe_chk.sv

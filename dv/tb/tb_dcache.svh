@@ -12,6 +12,13 @@
   always @(posedge clk)
     if (buserr_watch && rst_n && $countones(u_dut.u_lsu.u_dcache.drop_valid) > 1) drops_together++;
 
+  // cycles in which a write-back error waits for its report
+  int wb_err_waits = 0;
+
+  always @(posedge clk)
+    if (buserr_watch && rst_n && u_dut.u_lsu.u_dcache.wb_err_valid && !u_dut.u_lsu.u_dcache.wb_err_taken)
+      wb_err_waits++;
+
   // +victim_error=<line>,<ctx>: once a store has been written into the line,
   // the memory model answers its accesses with SLVERR, so its write-back fails.
   // The model cannot see the write-back, so the report the specification
@@ -48,6 +55,9 @@
              buserr_seen.size(), expected.size(), drops_together);
     if ($test$plusargs("drops_together") && drops_together == 0)
       dkd_tb_pkg::fail("drops of several contexts never waited together");
+    $display("write-back errors waited for their report in %0d cycles", wb_err_waits);
+    if ($test$plusargs("wb_err_waits") && wb_err_waits == 0)
+      dkd_tb_pkg::fail("no write-back error waited for its report");
     foreach (expected[i]) begin
       found = 0;
       foreach (buserr_seen[j])

@@ -1745,6 +1745,7 @@ module tb_top;
   `include "tb_dma_wide.svh"
   `include "tb_threads.svh"
   `include "tb_split_hold.svh"
+  `include "tb_lrsc.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1801,6 +1802,7 @@ module tb_top;
   `TB_TEST(dcache_drain_rate)
   `TB_TEST(thread_join_halt)
   `TB_TEST_FAMILY(split_hold_, test_split_hold)
+  `TB_TEST(lrsc_meet)
 
   initial begin
     string text;

@@ -230,14 +230,10 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- `make coverage` leaves two points unhit. The branch at line 94 of
-  `dkd_lsu_resv.v` (an LR.W bank read in the same cycle as another context's
-  drain to its granule) and the else branch at line 363 of `dkd_mshr.v` (a
-  write-back error report that waits a cycle for its turn) can be reached by
-  an input, but no test reaches them. The four line blocks of `dkd_fetch.v`
-  at lines 96, 100, 108 and 113 are waived, because they are bodies of
-  functions that are called only with constant arguments and so are
-  evaluated at elaboration and never at run time.
+- The four line blocks of `dkd_fetch.v` at lines 96, 100, 108 and 113 are
+  waived in `make coverage`, because they are bodies of functions that are
+  called only with constant arguments and so are evaluated at elaboration and
+  never at run time.
 - A step of a secondary ends only once its packet has issued whole, and that
   packet needs slots the primary leaves free. A primary that takes the same
   slot every cycle, such as a one-packet loop with a load, store or branch,
@@ -361,7 +357,9 @@ found by a test, a proof or by reading.
   context's drain to the same word is accepted with the word from before or
   after that drain, because the testbench does not see the cycle in which the
   load read its bank. An SC.W close to such a drain is accepted either way
-  for the same reason.
+  for the same reason. Only `lrsc_meet` takes that cycle from the load/store
+  unit, and it requires the SC.W to fail after a drain that came in the cycle
+  of its LR.W's bank read.
 - The Murphi model bounds the operations of each source to finish within five
   minutes, models one bank, and leaves out device accesses, FENCE, faults and
   interrupt flushes.
