@@ -21,5 +21,6 @@ prep -top dkd_stbuf_prove
 
 [files]
 ../../rtl/include/dkd_defs.vh
+../../rtl/include/dkd_seq.vh
 ../../rtl/lsu/dkd_stbuf.v
 dkd_stbuf_prove.sv

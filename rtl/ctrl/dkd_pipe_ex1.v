@@ -75,7 +75,6 @@ module dkd_pipe_ex1 (
 );
 
   localparam integer XLen = `DKD_XLEN;
-  localparam integer NCtx = `DKD_NCTX;
   localparam integer NSlot = `DKD_NSLOT;
   localparam integer CtxW = `DKD_CTX_W;
   localparam integer SeqW = `DKD_SEQ_W;
@@ -88,32 +87,14 @@ module dkd_pipe_ex1 (
   localparam integer NAlu = 2;
   localparam integer ZimmLsb = 12;
   localparam integer LsSlot = 3;
-  localparam [SeqW-1:0] YoungSpan = 4'd8;
   localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
   localparam [RegW-1:0] RegRa = 5'd1;
   localparam [RegW-1:0] RegT0 = 5'd5;
 
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= YoungSpan);
-    end
-  endfunction
+  `include "dkd_seq.vh"
 
   // kill by the flush of this cycle
-  function automatic killed;
-    input [CtxW-1:0] ctx;
-    input [SeqW-1:0] seq;
-    input [NCtx-1:0] kill_all;
-    input [NCtx-1:0] kill_young;
-    input [NCtx*SeqW-1:0] kill_seq;
-    begin
-      killed = kill_all[ctx] || (kill_young[ctx] && younger(seq, kill_seq[ctx*SeqW+:SeqW]));
-    end
-  endfunction
+  `include "dkd_seq_kill.vh"
 
   // stage registers
   reg [NSlot-1:0] ex2_valid_reg;

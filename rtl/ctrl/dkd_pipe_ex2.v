@@ -108,29 +108,11 @@ module dkd_pipe_ex2 (
   localparam integer AlignW = $clog2(`DKD_PKT_BYTES);
   localparam integer MacSlot = 2;
   localparam integer LsSlot = 3;
-  localparam [SeqW-1:0] YoungSpan = 4'd8;
 
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= YoungSpan);
-    end
-  endfunction
+  `include "dkd_seq.vh"
 
   // kill by the flush of this cycle
-  function automatic killed;
-    input [CtxW-1:0] ctx;
-    input [SeqW-1:0] seq;
-    input [NCtx-1:0] kill_all;
-    input [NCtx-1:0] kill_young;
-    input [NCtx*SeqW-1:0] kill_seq;
-    begin
-      killed = kill_all[ctx] || (kill_young[ctx] && younger(seq, kill_seq[ctx*SeqW+:SeqW]));
-    end
-  endfunction
+  `include "dkd_seq_kill.vh"
 
   /* verilator lint_off UNUSEDSIGNAL */
   // each helper reads one field of the uop

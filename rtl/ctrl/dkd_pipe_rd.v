@@ -83,29 +83,10 @@ module dkd_pipe_rd (
   localparam integer NposW = 3;
   localparam integer NPort = 2 * NSlot;
   localparam integer LsSlot = 3;
-  localparam [SeqW-1:0] YoungSpan = 4'd8;
   localparam [XLen-1:0] BranchOffset = 32'd12;
 
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= YoungSpan);
-    end
-  endfunction
-
-  function automatic killed;
-    input [CtxW-1:0] ctx;
-    input [SeqW-1:0] seq;
-    input [NCtx-1:0] kill_all;
-    input [NCtx-1:0] kill_young;
-    input [NCtx*SeqW-1:0] kill_seq;
-    begin
-      killed = kill_all[ctx] || (kill_young[ctx] && younger(seq, kill_seq[ctx*SeqW+:SeqW]));
-    end
-  endfunction
+  `include "dkd_seq.vh"
+  `include "dkd_seq_kill.vh"
 
   // source register of a uop, x0 when it is not read
   /* verilator lint_off UNUSEDSIGNAL */

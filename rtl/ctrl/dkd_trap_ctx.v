@@ -204,23 +204,13 @@ module dkd_trap_ctx #(
   localparam integer AlignW = $clog2(`DKD_PKT_BYTES);
   localparam integer DivPort = 2;
   localparam [CtxW-1:0] CtxId = CTX_ID[CtxW-1:0];
-  localparam [SeqW-1:0] YoungSpan = 4'd8;
   localparam [XLen-1:0] PktBytes = `DKD_PKT_BYTES;
   localparam [CodeW-1:0] CodeSched = `DKD_IRQ_CODE_SCHED;
   localparam [CodeW-1:0] CodeBuserr = `DKD_IRQ_CODE_BUSERR;
   localparam integer ArgPort = 0;
   localparam [RegW-1:0] RegA0 = 5'd10;
 
-  // seq is younger than ref when (seq - ref) mod 16 lies in 1..8
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= YoungSpan);
-    end
-  endfunction
+  `include "dkd_seq.vh"
 
   reg [XLen-1:0] ctx_pc_reg;
   reg stopped_reg;

@@ -37,21 +37,13 @@ module dkd_div (
   /* verilator lint_off UNUSEDPARAM */
   localparam integer DivLat = DivSteps + 2;
   /* verilator lint_on UNUSEDPARAM */
-  localparam [SeqW-1:0] YoungWindow = 4'd8;
 
   localparam [1:0] StIdle = 2'd0;
   localparam [1:0] StIter = 2'd1;
   localparam [1:0] StFix = 2'd2;
   localparam [1:0] StDone = 2'd3;
 
-  // seq is younger than ref when seq - ref mod 16 is in 1..8
-  function automatic younger(input [SeqW-1:0] seq, input [SeqW-1:0] ref_seq);
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) & (distance <= YoungWindow);
-    end
-  endfunction
+  `include "dkd_seq.vh"
 
   // per-context state, flattened for the shared datapath
   wire [NCtx-1:0] iter;

@@ -80,7 +80,6 @@ module dkd_lsu_ex (
   localparam integer Ctx = `DKD_NCTX;
   localparam integer CtxW = `DKD_CTX_W;
   localparam integer SeqW = `DKD_SEQ_W;
-  localparam [SeqW-1:0] SeqWindow = 1 << (SeqW - 1);
   localparam integer CauseW = `DKD_CAUSE_W;
   localparam integer TcmAw = `DKD_DTCM_AW;
   localparam integer RqW = `DKD_DC_RQ_W;
@@ -100,15 +99,7 @@ module dkd_lsu_ex (
   localparam [31:0] DevBase = `DKD_DEV_BASE;
   localparam [31:0] CacheBase = `DKD_CACHE_BASE;
 
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
-    end
-  endfunction
+  `include "dkd_seq.vh"
 
   // every region is at least 64 KB, so the upper half decides
   function automatic [1:0] region_of;

@@ -76,51 +76,7 @@ module dkd_lsu_io (
   localparam integer ErrFifoW = CtxW + 32;
   localparam [1:0] SizeWord = 2'd2;
 
-  function automatic [Ctx-1:0] round_robin;
-    input [Ctx-1:0] request;
-    input [CtxW-1:0] pointer;
-    integer k;
-    reg [CtxW-1:0] index;
-    reg found;
-    begin
-      round_robin = {Ctx{1'b0}};
-      found = 1'b0;
-      for (k = 0; k < Ctx; k = k + 1) begin
-        index = pointer + k[CtxW-1:0];
-        if (!found && request[index]) begin
-          round_robin[index] = 1'b1;
-          found = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  // the primary first, then round robin
-  function automatic [Ctx-1:0] pick;
-    input [Ctx-1:0] request;
-    input [Ctx-1:0] primary_mask;
-    input [CtxW-1:0] pointer;
-    begin
-      if ((request & primary_mask) != {Ctx{1'b0}}) begin
-        pick = request & primary_mask;
-      end else begin
-        pick = round_robin(request, pointer);
-      end
-    end
-  endfunction
-
-  function automatic [CtxW-1:0] encode;
-    input [Ctx-1:0] onehot;
-    integer k;
-    begin
-      encode = {CtxW{1'b0}};
-      for (k = 0; k < Ctx; k = k + 1) begin
-        if (onehot[k]) begin
-          encode = k[CtxW-1:0];
-        end
-      end
-    end
-  endfunction
+  `include "dkd_ctx_pick.vh"
 
   wire [Ctx-1:0] primary_mask = primary_valid ? ({{(Ctx - 1) {1'b0}}, 1'b1} << primary_ctx) : {Ctx{1'b0}};
   reg [Ctx*DevCntW-1:0] dev_cnt_reg;

@@ -44,21 +44,12 @@ module dkd_lsu_resv (
   localparam integer Ctx = `DKD_NCTX;
   localparam integer CtxW = `DKD_CTX_W;
   localparam integer SeqW = `DKD_SEQ_W;
-  localparam [SeqW-1:0] SeqWindow = 1 << (SeqW - 1);
   localparam integer TcmAw = `DKD_DTCM_AW;
   localparam integer IndexW = TcmAw - 4;
   localparam integer GranW = 28;
   localparam [31:0] DtcmBase = `DKD_DTCM_BASE;
 
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
-    end
-  endfunction
+  `include "dkd_seq.vh"
 
   // reservations. an lr keeps its read's reservation in a pending copy
   // until its packet commits, so a flushed lr never leaves one behind

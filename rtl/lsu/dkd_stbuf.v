@@ -50,7 +50,6 @@ module dkd_stbuf (
 
   localparam integer Depth = 4;
   localparam integer SeqW = `DKD_SEQ_W;
-  localparam [SeqW-1:0] SeqWindow = 1 << (SeqW - 1);
   // region bit 1 marks the device-like regions, the d-tcm and the cacheable
   // region forward
   localparam integer IoBit = 1;
@@ -64,15 +63,7 @@ module dkd_stbuf (
   reg [Depth*4-1:0] strb_reg;
   reg [Depth*2-1:0] size_reg;
 
-  function automatic younger;
-    input [SeqW-1:0] seq;
-    input [SeqW-1:0] ref_seq;
-    reg [SeqW-1:0] distance;
-    begin
-      distance = seq - ref_seq;
-      younger  = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
-    end
-  endfunction
+  `include "dkd_seq.vh"
 
   // commit and kill per entry
   reg [Depth-1:0] committed_now;
