@@ -300,11 +300,18 @@ found by a test, a proof or by reading.
   placed, and its 32-operand instance in the capture path (63,983 cells) has
   no layout of its own.
 - On the netlist of the fourth full-top synthesis, `s_apb_pready` stayed
-  unknown in every cycle after reset in the gate-level run, while the `memory`
-  program passed. That netlist was not kept and the cause was not found. The
+  unknown in every cycle after reset in the gate-level run, while every other
+  control output was known and the `memory` program passed. That netlist was
+  not kept, and its RTL was never committed on its own, so it cannot be
+  rebuilt. Unit netlists of the load/store unit and the system registers on
+  the RTL before and after it show that an unknown `sr_valid` would also have
+  left `s_apb_pslverr` and `m_axi_arvalid` unknown, so it does not explain the
+  run, and no control register without reset was found on the paths. The
+  remaining explanation is a mapping of the system registers in that netlist,
+  most likely of the debug unit's long operation state, that was not safe for
+  unknown values. It could not be confirmed, and no RTL fix is indicated. The
   runs on the netlists of the fifth and sixth synthesis (the final RTL) pass.
-  Synthesis and layout, section Gate-level run, lists what the unit netlists
-  showed.
+  Synthesis and layout, section Gate-level run, gives the unit runs.
 - The proofs of the scheduler, the D-cache and the AXI master are bounded, at
   depths 10, 16 and 12, because `abc pdr` did not converge on them within
   minutes. The scheduler proof runs at two contexts with five-bit identifiers,
