@@ -181,6 +181,11 @@ $(BUILD)/tests/randisocache_%.S: $(SCRIPTS)/randgen.py
 	@mkdir -p $(@D)
 	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --contexts 4 --no-primary-device --cacheable -o $@
 
+# four contexts for debug and interrupt traffic on split secondary packets
+$(BUILD)/tests/randdbg_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --debug --packets 800 -o $@
+
 $(BUILD)/tests/rand%.elf: $(BUILD)/tests/rand%.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
 	$(CROSS)gcc $(ASM_FLAGS) -o $@ $<
 

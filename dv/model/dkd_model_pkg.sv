@@ -416,6 +416,8 @@ package dkd_model_pkg;
     bit halt_unseen[NCTX];
     longint halts[NCTX];
     longint halt_late_at[NCTX];
+    bit halt_late_packet[NCTX];
+    longint div_done_at[NCTX];
     longint status_bounded;
 
     // committed stores that have not drained, and recent writes of the d-tcm
@@ -1993,6 +1995,7 @@ package dkd_model_pkg;
       pc_of = 0;
       if (div_queue[c].size() == 0) return $sformatf("divide write x%0d=%08x with no divide committed", rd, data);
       d = div_queue[c].pop_front();
+      div_done_at[c] = now;
       pc_of = d.pc;
       if (d.rd != rd || d.data != data)
         return $sformatf("divide of packet %08x: wrote x%0d=%08x, model x%0d=%08x", d.pc, rd, data, d.rd, d.data);
@@ -2091,6 +2094,8 @@ package dkd_model_pkg;
         halt_request[c] = 0;
         halt_late[c] = 0;
         halt_late_at[c] = -1;
+        halt_late_packet[c] = 0;
+        div_done_at[c] = -1;
         halt_at[c] = -1;
         halt_by_store[c] = 0;
         apb_halt_cycle[c] = -1;
@@ -2224,7 +2229,8 @@ package dkd_model_pkg;
     // after the halt has reached the trap logic only a packet waiting at wb
     // irrevocably completes: a device load or an sc.w at any time, a thread
     // operation in the next cycle, when the scheduler answers it. An interrupt
-    // due at that boundary is taken first
+    // due at that boundary is taken first, in the cycle after the halt reached
+    // the trap logic or after the packet that it let through
     function string debug_event(int c, bit [31:0] packet, bit irq);
       string err = "";
       int kind;
@@ -2235,11 +2241,21 @@ package dkd_model_pkg;
                                 ((kind == 3 || irq) && now == halt_at[c] + HALT_REACH + 1))) begin
         halt_late[c]++;
         halt_late_at[c] = now;
+        halt_late_packet[c] = !irq;
         return err;
       end
+      if (halt_late[c] == 1 && halt_late_packet[c] && irq && now == halt_late_at[c] + 1) begin
+        halt_late[c]++;
+        halt_late_at[c] = now;
+        halt_late_packet[c] = 0;
+        return err;
+      end
+      err = {err, $sformatf(" %s %08x %0d cycles after the halt was written in cycle %0d, the trap logic has it after %0d",
+                            irq ? "interrupt entry at" : "packet", packet, now - halt_at[c], halt_at[c], HALT_REACH)};
+      if (halt_late[c] == 1) err = {err, $sformatf(" and let one %s through in cycle %0d",
+                                                   halt_late_packet[c] ? "packet" : "entry", halt_late_at[c])};
       halt_late[c]++;
-      return {err, $sformatf(" %s %08x %0d cycles after the halt was written in cycle %0d, the trap logic has it after %0d;",
-                             irq ? "interrupt entry at" : "packet", packet, now - halt_at[c], halt_at[c], HALT_REACH)};
+      return {err, ";"};
     endfunction
 
     function void request_halt(int c);
@@ -2258,6 +2274,7 @@ package dkd_model_pkg;
       halt_request[c] = 1;
       halt_late[c] = 0;
       halt_late_at[c] = -1;
+      halt_late_packet[c] = 0;
       halt_by_store[c] = sys_store_commit;
       halt_at[c] = (!sys_store_commit && written >= now - 1) ? written : -1;
     endfunction
@@ -2273,10 +2290,13 @@ package dkd_model_pkg;
     // a DBG_STATUS read in its access cycle. A requested halt of a running
     // context shows from HALT_SHOWN cycles after the write, or two cycles after
     // the one packet or entry that it lets through, unless the oldest packet
-    // may wait at wb for the bus
+    // may wait at wb for the bus. The bound holds only for a context with no
+    // divide outstanding, so a context whose committed divide had not written
+    // its result at the write is left out
     function string status_seen(int c, longint cycle, bit [31:0] value);
       longint due;
       if (!halt_request[c] || halt_at[c] < 0 || state[c] != ST_RUN || boundary_may_wait(c)) return "";
+      if (div_queue[c].size() != 0 || div_done_at[c] >= halt_at[c]) return "";
       due = halt_at[c] + HALT_SHOWN;
       if (halt_late_at[c] >= 0 && halt_late_at[c] + 2 > due) due = halt_late_at[c] + 2;
       if (cycle < due) return "";

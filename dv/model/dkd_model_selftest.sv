@@ -236,6 +236,7 @@ module dkd_model_selftest;
   task automatic bound_checks();
     retire_t entry = '0;
     string err;
+    bit [31:0] addr;
     iss = new();
     next_addr = 32'h900;
     iss.state[1] = ST_RUN;
@@ -288,6 +289,43 @@ module dkd_model_selftest;
     for (longint t = 2121; t < 2200; t++) iss.sample_irq(64'h0, t);
     expect_true("an entry in time is not flagged", iss.irq_late == "");
     expect_true("an edge soon after the entry is not timed", iss.irqs_bounded == 1 && iss.irq_due[1] < 0);
+
+    // the bound leaves out a context with a committed divide that has not written its result
+    iss = new();
+    next_addr = 32'hB00;
+    iss.state[1] = ST_RUN;
+    iss.x[1][8] = 32'h0002_0000;
+    iss.pc[1] = place(addi(5, 5, 1), NOP, NOP, sw(5, 8, 0));
+    iss.div_queue[1].push_back('{pc: 32'h0000_0A00, rd: 5'd7, data: 32'h1, old: 32'h0});
+    iss.now = 4000;
+    iss.halt_written(1, 4000);
+    iss.request_halt(1);
+    expect_true("running with a divide outstanding is accepted", iss.status_seen(1, 4000 + HALT_SHOWN, 32'h0000_0010) == "");
+    iss.now = 4002;
+    expect_true("the divide result is taken", iss.check_div(1, 5'd7, 32'h1, addr) == "");
+    expect_true("running after a divide that ended after the write is accepted",
+                iss.status_seen(1, 4000 + HALT_SHOWN, 32'h0000_0010) == "");
+
+    // an interrupt due at the boundary after the device load that a halt let through is entered first
+    for (int delay = 1; delay <= 2; delay++) begin
+      iss = new();
+      next_addr = 32'hA00;
+      iss.state[1] = ST_RUN;
+      iss.x[1][8] = DEV_BASE;
+      iss.pc[1] = place(NOP, NOP, NOP, lw(9, 8, 0));
+      iss.now = 3000;
+      iss.halt_written(1, 3000);
+      iss.request_halt(1);
+      iss.now = 3010;
+      expect_true("a device load at wb is let through", iss.debug_event(1, iss.pc[1], 0) == "");
+      iss.now = 3010 + delay;
+      err = iss.debug_event(1, iss.pc[1] + 16, 1);
+      if (delay == 1) begin
+        expect_true({"an entry in the cycle after it is accepted:", err}, err == "");
+        iss.now = 3012;
+        expect_true("a packet after that entry is flagged", iss.debug_event(1, iss.pc[1] + 16, 0) != "");
+      end else expect_true("an entry two cycles after it is flagged", err != "");
+    end
   endtask
 
   task automatic sched_timing_checks();

@@ -23,6 +23,10 @@ DEVICE_BYTES = 256
 
 
 class Generator:
+    alu_rate = 0.7
+    mac_rate = 0.55
+    memory_rate = 0.6
+
     def __init__(self, rng, context, packets, device=True):
         self.rng = rng
         self.context = context
@@ -101,19 +105,19 @@ class Generator:
             return f"lw {self.reg(used)}, {self.rng.randrange(0, 2048, 4)}(x0)"
         return f"sw {self.src()}, {self.rng.randrange(0, 2048, 4)}(x0)"
 
-    def packet(self, control=None, traps=True, memory=True):
-        used = set()
+    def packet(self, control=None, traps=True, memory=True, used=()):
+        used = set(used)
         slots = ["nop"] * 4
         for position in (0, 1):
-            if self.rng.random() < 0.7:
+            if self.rng.random() < self.alu_rate:
                 rd, slots[position] = self.alu(used)
                 used.add(rd)
-        if self.rng.random() < 0.55:
+        if self.rng.random() < self.mac_rate:
             rd, slots[2] = self.mac(used)
             used.add(rd)
         if control:
             slots[3] = control
-        elif memory and self.rng.random() < 0.6:
+        elif memory and self.rng.random() < self.memory_rate:
             rd, slots[3] = self.memory(used, traps)
             used.add(rd)
         if slots == ["nop"] * 4:
@@ -337,8 +341,165 @@ class CacheGenerator(Generator):
         return ['  pkt nop, nop, nop, "dflushall"', '  pkt nop, nop, nop, "fence"'] + super().finish()
 
 
+# debug and interrupt traffic on split packets. The primary takes slot 3 in
+# most packets and in loops that hold it for a while, and moves the primary
+# role away for a few packets now and then. The secondaries run dense
+# packets in an endless loop and take edge interrupts on two sources each,
+# vectored from their trap base. Context 3 runs a chain of threads, each of
+# which creates the next one, which is queued, and exits
+DEBUG_SOURCES = 8
+DEBUG_SOURCES_PER_CONTEXT = 2
+DIVIDES = ["div", "divu", "rem", "remu"]
+
+
+def debug_sources(context):
+    first = DEBUG_SOURCES + DEBUG_SOURCES_PER_CONTEXT * (context - 1)
+    return list(range(first, first + DEBUG_SOURCES_PER_CONTEXT))
+
+
+class HoldGenerator(Generator):
+    alu_rate = 0.5
+    mac_rate = 0.4
+    memory_rate = 0.85
+
+    def hold_block(self):
+        self.blocks += 1
+        label = f".L{self.prefix}hold{self.blocks}"
+        body = [f'  pkt "addi s11, x0, {self.rng.randint(3, 16)}"', f"{label}:"]
+        # slots 0 to 2 stay mostly free, so that secondary packets issue in part and wait
+        for _ in range(self.rng.randint(1, 4)):
+            rd, op = self.memory(set(), traps=False)
+            first = "nop"
+            if self.rng.random() < 0.3:
+                rd, first = self.alu({rd} if rd else set())
+                first = f'"{first}"'
+            body.append(f'  pkt {first}, nop, nop, "{op}"')
+        body.append('  pkt "addi s11, s11, -1", nop, nop, "lw t5, 0(s0)"')
+        body.append(f'  pkt nop, nop, nop, "bne s11, x0, {label}"')
+        return body
+
+    # t5 is free until the test end
+    def primary_move(self):
+        out = [f'  pkt "addi t5, x0, {self.rng.randint(1, 3)}"',
+               '  pkt nop, nop, nop, "csrw primary, t5"']
+        for _ in range(self.rng.randint(1, 8)):
+            out.append(self.packet(traps=False))
+        out.append('  pkt nop, nop, nop, "csrw primary, x0"')
+        return out
+
+    def body(self):
+        out = []
+        count = self.packets
+        for index in range(count):
+            out.append(f".L{self.prefix}p{index}:")
+            roll = self.rng.random()
+            if roll < 0.08:
+                out += self.hold_block()
+            elif roll < 0.11:
+                out += self.primary_move()
+            elif roll < 0.13:
+                out.append(self.packet(control=f"jal ra, {self.function()}"))
+            elif roll < 0.14:
+                out += self.illegal_packet()
+            elif roll < 0.24 and index + 4 < count:
+                target = f".L{self.prefix}p{index + self.rng.randint(1, 4)}"
+                branch = f"{self.rng.choice(BRANCHES)} {self.src()}, {self.src()}, {target}"
+                out.append(self.packet(control=branch))
+            else:
+                out.append(self.packet())
+        out.append(f".L{self.prefix}p{count}:")
+        return out
+
+    # rounds of a loop that holds slot 3 in every packet and one that frees it
+    # every other cycle, before the test end
+    def finish(self):
+        name = self.prefix
+        self.spin = 0
+        out = ['  pkt nop, nop, nop, "csrw primary, x0"',
+               '  pkt "addi s10, x0, 60"',
+               f"{name}_round:",
+               f'  pkt "addi s11, x0, {self.rng.randint(40, 80)}"',
+               f"{name}_hold:",
+               '  pkt "addi s11, s11, -1", nop, nop, "lw t5, 0(s0)"',
+               f'  pkt nop, nop, nop, "bne s11, x0, {name}_hold"',
+               f'  pkt "addi s11, x0, {self.rng.randint(20, 40)}"',
+               f"{name}_free:",
+               '  pkt "addi s11, s11, -1"',
+               f'  pkt nop, nop, nop, "bne s11, x0, {name}_free"',
+               '  pkt "addi s10, s10, -1"',
+               f'  pkt nop, nop, nop, "bne s10, x0, {name}_round"']
+        return out + super().finish()
+
+
+class DenseGenerator(Generator):
+    alu_rate = 0.92
+    mac_rate = 0.9
+    memory_rate = 0.9
+
+    def mac(self, used):
+        if self.rng.random() < 0.25:
+            rd = self.reg(used)
+            return rd, f"{self.rng.choice(DIVIDES)} {rd}, {self.src()}, {self.src()}"
+        return super().mac(used)
+
+    def memory(self, used, traps):
+        if self.rng.random() < 0.03:
+            return None, "tjoin x0"
+        return super().memory(used, traps)
+
+    def vectors(self):
+        name = self.prefix
+        out = []
+        # the handler above takes four packets and each vector two, so the
+        # vectors are placed by counting packets
+        offset = 64
+        for source in debug_sources(self.context):
+            acc = self.rng.randint(0, 3)
+            second = self.rng.choice([f"divu t5, t4, t6", f"dmac acc{acc}, t4, t3", f"rem t5, t6, t4"])
+            third = self.rng.choice(["nop", f'"sw t4, {self.rng.randrange(0, DATA_BYTES, 4)}(s0)"',
+                                     f'"lw t6, {self.rng.randrange(0, DATA_BYTES, 4)}(s0)"'])
+            out += ["  pkt_nop"] * ((64 * (16 + source) - offset) // 16)
+            offset = 64 * (16 + source) + 32
+            out += [f"{name}_irq{source}:",
+                    f'  pkt "addi t4, t4, 1", "slli t3, t4, 3", "{second}", {third}',
+                    '  pkt "addi t6, t6, 7", nop, nop, "mret"']
+        return out
+
+    def chain(self):
+        name = self.prefix
+        return [f"{name}_end:",
+                self.packet(control="csrr a1, tid", used=("a1",)),
+                f'  pkt "lui a2, %hi({name}_again)"',
+                f'  pkt "addi a2, a2, %lo({name}_again)"',
+                self.packet(control=f"tcreate a3, a2, a1, {self.rng.randint(0, 15)}", used=("a1", "a2", "a3")),
+                self.packet(control="texit"),
+                f"{name}_again:",
+                '  pkt nop, nop, nop, "csrsi mstatus, 8"',
+                self.packet(control="tjoin a0", used=("a0",)),
+                f'  pkt nop, nop, nop, "jal x0, .L{name}p0"']
+
+    def program(self, last):
+        name = self.prefix
+        out = super().program(last)
+        vectored = out.index(f'  pkt "lui s1, %hi(DKD_DEV_BASE + {0x1000 * (self.context + 1):#x})", nop, nop, "csrw mtvec, t3"')
+        out[vectored:vectored] = ['  pkt "ori t3, t3, 1"']
+        start = out.index(f".L{name}p0:")
+        out[start:start] = ['  pkt "addi t5, x0, 3", "addi t6, x0, 5"',
+                            '  pkt "lui t4, 1"',
+                            '  pkt "addi t4, t4, -0x800"',
+                            '  pkt nop, nop, nop, "csrw mie, t4"',
+                            '  pkt nop, nop, nop, "csrsi mstatus, 8"']
+        end = out.index(f"{name}_end:")
+        if self.context == 3:
+            out[end:end + 2] = self.chain()
+        else:
+            out[end + 1] = f'  pkt nop, nop, nop, "jal x0, .L{name}p0"'
+        out += self.vectors() + [""]
+        return out
+
+
 def program(seed, contexts, packets, secondary_packets, device_primary, cached=(), user=False,
-            cacheable=False):
+            cacheable=False, debug=False):
     rng = random.Random(seed)
     generators = []
     for context in range(contexts):
@@ -346,8 +507,13 @@ def program(seed, contexts, packets, secondary_packets, device_primary, cached=(
         # a primary that stays off the bus keeps its data in the d-tcm
         if cacheable and (device_primary or context != 0):
             kind = CacheGenerator
-        generator = kind(rng, context, packets if context == 0 else secondary_packets,
-                         device=device_primary or context != 0)
+        count = packets if context == 0 else secondary_packets
+        if debug:
+            kind = DenseGenerator if context else HoldGenerator
+            # a short body, so that the thread chain of context 3 goes round often
+            if context == 3:
+                count = secondary_packets // 4
+        generator = kind(rng, context, count, device=device_primary or context != 0)
         generator.spin = 3000 if context == 0 and contexts > 1 else 0
         generators.append(generator)
 
@@ -462,14 +628,16 @@ def main():
                         help="comma-separated contexts whose code goes in the cacheable region")
     parser.add_argument("--user", action="store_true", help="run every context in U mode under the MPU")
     parser.add_argument("--cacheable", action="store_true", help="data in the cacheable region, except for a primary kept off the bus")
+    parser.add_argument("--debug", action="store_true",
+                        help="four contexts for debug and interrupt traffic: a primary that holds slot 3, dense secondaries")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     cached = {int(context) for context in args.cached.split(",") if context}
     if args.threads:
         text = thread_program(args.seed, args.packets, args.secondary_packets, not args.no_primary_device)
     else:
-        text = program(args.seed, args.contexts, args.packets, args.secondary_packets,
-                       not args.no_primary_device, cached, args.user, args.cacheable)
+        text = program(args.seed, 4 if args.debug else args.contexts, args.packets, args.secondary_packets,
+                       not args.no_primary_device, cached, args.user, args.cacheable, args.debug)
     with open(args.output, "w") as handle:
         handle.write(text)
 

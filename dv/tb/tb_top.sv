@@ -1746,6 +1746,7 @@ module tb_top;
   `include "tb_threads.svh"
   `include "tb_split_hold.svh"
   `include "tb_lrsc.svh"
+  `include "tb_randdbg.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1803,6 +1804,7 @@ module tb_top;
   `TB_TEST(thread_join_halt)
   `TB_TEST_FAMILY(split_hold_, test_split_hold)
   `TB_TEST(lrsc_meet)
+  `TB_TEST_FAMILY(randdbg_, test_randdbg)
 
   initial begin
     string text;
