@@ -186,6 +186,11 @@ $(BUILD)/tests/randdbg_%.S: $(SCRIPTS)/randgen.py
 	@mkdir -p $(@D)
 	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --debug --packets 800 -o $@
 
+# the same with context 3 halted and resumed by the primary's stores
+$(BUILD)/tests/randdbgp_%.S: $(SCRIPTS)/randgen.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(SCRIPTS)/randgen.py --seed $* --debug --program-halts --packets 550 -o $@
+
 $(BUILD)/tests/rand%.elf: $(BUILD)/tests/rand%.S $(CASES)/include/dkd_pkt.inc dv/tests/link.ld
 	$(CROSS)gcc $(ASM_FLAGS) -o $@ $<
 

@@ -350,6 +350,8 @@ class CacheGenerator(Generator):
 DEBUG_SOURCES = 8
 DEBUG_SOURCES_PER_CONTEXT = 2
 DIVIDES = ["div", "divu", "rem", "remu"]
+# with --program-halts the primary halts and resumes this context with stores
+PROGRAM_HALTED = 3
 
 
 def debug_sources(context):
@@ -361,6 +363,7 @@ class HoldGenerator(Generator):
     alu_rate = 0.5
     mac_rate = 0.4
     memory_rate = 0.85
+    program_halts = False
 
     def hold_block(self):
         self.blocks += 1
@@ -387,13 +390,27 @@ class HoldGenerator(Generator):
         out.append('  pkt nop, nop, nop, "csrw primary, x0"')
         return out
 
+    # t5 and t6 are free until the test end
+    def program_halt(self):
+        base = f"DKD_SYS_BASE + {0x2000 + 0x100 * PROGRAM_HALTED:#x}"
+        out = [f'  pkt "lui t5, %hi({base})", "addi t6, x0, 1"',
+               f'  pkt "addi t5, t5, %lo({base})"',
+               '  pkt nop, nop, nop, "sw t6, 0(t5)"']
+        for _ in range(self.rng.randint(4, 20)):
+            out.append(self.packet(traps=False))
+        out += ['  pkt "addi t6, x0, 2"',
+                '  pkt nop, nop, nop, "sw t6, 0(t5)"']
+        return out
+
     def body(self):
         out = []
         count = self.packets
         for index in range(count):
             out.append(f".L{self.prefix}p{index}:")
             roll = self.rng.random()
-            if roll < 0.08:
+            if self.program_halts and self.rng.random() < 0.04:
+                out += self.program_halt()
+            elif roll < 0.08:
                 out += self.hold_block()
             elif roll < 0.11:
                 out += self.primary_move()
@@ -499,7 +516,7 @@ class DenseGenerator(Generator):
 
 
 def program(seed, contexts, packets, secondary_packets, device_primary, cached=(), user=False,
-            cacheable=False, debug=False):
+            cacheable=False, debug=False, program_halts=False):
     rng = random.Random(seed)
     generators = []
     for context in range(contexts):
@@ -514,6 +531,8 @@ def program(seed, contexts, packets, secondary_packets, device_primary, cached=(
             if context == 3:
                 count = secondary_packets // 4
         generator = kind(rng, context, count, device=device_primary or context != 0)
+        if debug and context == 0:
+            generator.program_halts = program_halts
         generator.spin = 3000 if context == 0 and contexts > 1 else 0
         generators.append(generator)
 
@@ -630,6 +649,8 @@ def main():
     parser.add_argument("--cacheable", action="store_true", help="data in the cacheable region, except for a primary kept off the bus")
     parser.add_argument("--debug", action="store_true",
                         help="four contexts for debug and interrupt traffic: a primary that holds slot 3, dense secondaries")
+    parser.add_argument("--program-halts", action="store_true",
+                        help="with --debug, the primary halts and resumes context 3 with stores to its DBG_CTRL")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     cached = {int(context) for context in args.cached.split(",") if context}
@@ -637,7 +658,8 @@ def main():
         text = thread_program(args.seed, args.packets, args.secondary_packets, not args.no_primary_device)
     else:
         text = program(args.seed, 4 if args.debug else args.contexts, args.packets, args.secondary_packets,
-                       not args.no_primary_device, cached, args.user, args.cacheable, args.debug)
+                       not args.no_primary_device, cached, args.user, args.cacheable, args.debug,
+                       args.program_halts)
     with open(args.output, "w") as handle:
         handle.write(text)
 

@@ -11,6 +11,7 @@
   bit rdbg_on = 0;
   bit rdbg_debug_busy = 0;
   bit rdbg_irq_busy = 0;
+  bit rdbg_poll_busy = 0;
   bit [63:0] rdbg_source_prev = 0;
 
   // halt writes and edges that met a partly issued packet, by cycles since its first part issued
@@ -21,6 +22,12 @@
   int rdbg_step_halts = 0;
   int rdbg_steps = 0;
   int rdbg_rounds = 0;
+
+  // with +program_halts=<c> the primary halts and resumes context c with stores, and the host only reads
+  // its status
+  int rdbg_program_ctx = -1;
+  int rdbg_program_reads = 0;
+  int rdbg_program_seen = 0;
 
   always @(posedge clk) begin
     bit issued[NCTX];
@@ -100,6 +107,7 @@
     while (rdbg_on) begin
       repeat (20 + random_below(200)) tick();
       c = 1 + random_below(NCTX - 1);
+      if (c == rdbg_program_ctx) continue;
       if (!rdbg_on || iss.state[c] != ST_RUN || c == int'(iss.primary) || iss.is_halted(c)) continue;
       if (random_below(4) != 0) rdbg_wait_open(c, 400);
       repeat (random_below(12)) tick();
@@ -126,6 +134,17 @@
       if (halted) dbg_resume(c);
     end
     rdbg_debug_busy = 0;
+  endtask
+
+  task automatic rdbg_poll_program();
+    bit [31:0] status;
+    while (rdbg_on) begin
+      repeat (10 + random_below(30)) tick();
+      host_read(dbg_reg(rdbg_program_ctx, DBG_STATUS), status);
+      rdbg_program_reads++;
+      if (status[6:4] == 3'(ST_HALT)) rdbg_program_seen++;
+    end
+    rdbg_poll_busy = 0;
   endtask
 
   // edges on the sources of a random secondary, half of them while it has a packet partly issued
@@ -160,6 +179,7 @@
       rdbg_halt_offsets[i] = 0;
       rdbg_edge_offsets[i] = 0;
     end
+    void'($value$plusargs("program_halts=%d", rdbg_program_ctx));
     reset_halted(8);
     load_image(image_path);
     for (int c = 1; c < NCTX; c++)
@@ -173,14 +193,16 @@
     rdbg_on = 1;
     rdbg_debug_busy = 1;
     rdbg_irq_busy = 1;
+    rdbg_poll_busy = rdbg_program_ctx >= 0;
     fork
       rdbg_debug();
       rdbg_irqs();
+      if (rdbg_program_ctx >= 0) rdbg_poll_program();
     join_none
     wait_end();
     phase = "ending debug traffic";
     rdbg_on = 0;
-    while (rdbg_debug_busy || rdbg_irq_busy) tick();
+    while (rdbg_debug_busy || rdbg_irq_busy || rdbg_poll_busy) tick();
     halt_all();
     stop_traffic();
     final_checks();
@@ -194,6 +216,12 @@
     $display("randdbg: %0d edges, %0d of them on a partly issued packet, %0d secondary interrupt entries, %0d thread exits",
              rdbg_edges, open_edges, entries, iss.exits);
     $display("randdbg: edges by cycles since the first part issued %s", rdbg_histogram(rdbg_edge_offsets));
+    if (rdbg_program_ctx >= 0) begin
+      $display("randdbg: %0d of %0d DBG_STATUS reads showed context %0d halted by the primary's stores",
+               rdbg_program_seen, rdbg_program_reads, rdbg_program_ctx);
+      if (rdbg_program_seen == 0)
+        dkd_tb_pkg::fail($sformatf("randdbg: no status read showed context %0d halted by the primary", rdbg_program_ctx));
+    end
     if (open_halts == 0) dkd_tb_pkg::fail("randdbg: no halt written into a partly issued packet");
     if (rdbg_step_halts == 0) dkd_tb_pkg::fail("randdbg: no halt written during a step");
     if (open_edges == 0) dkd_tb_pkg::fail("randdbg: no edge on a partly issued packet");
