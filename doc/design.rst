@@ -754,9 +754,13 @@ longer be revoked: a device or system-register load whose read was presented,
 an SC.W that writes, or a thread operation that the scheduler answers in that
 cycle. The halt then flushes every packet that has not committed. An
 interrupt that is due at the same boundary is entered first, as the interface
-description says. A context with no divide or load outstanding shows halted
-and quiet in ``DBG_STATUS`` from four cycles after the write, or two cycles
-after the packet or interrupt entry that the halt lets through.
+description says. Like an interrupt, the halt is decided in a cycle in which
+no operation at WB blocks it and the context is not being flushed or
+redirected, and it is taken in the next cycle. A context with no divide or
+load outstanding therefore shows halted and quiet in ``DBG_STATUS`` from four
+cycles after the write. A packet or interrupt entry that the halt lets
+through, or one that retires in the cycle in which the halt reaches the trap
+logic, delays that to three cycles after it.
 
 A step of a halted context runs exactly one packet and halts again with cause
 step. A secondary packet that splits across cycles counts as one packet, and a

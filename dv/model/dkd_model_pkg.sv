@@ -416,6 +416,7 @@ package dkd_model_pkg;
     bit halt_unseen[NCTX];
     longint halts[NCTX];
     longint halt_late_at[NCTX];
+    longint halt_edge_at[NCTX];
     bit halt_late_packet[NCTX];
     longint div_done_at[NCTX];
     longint status_bounded;
@@ -2094,6 +2095,7 @@ package dkd_model_pkg;
         halt_request[c] = 0;
         halt_late[c] = 0;
         halt_late_at[c] = -1;
+        halt_edge_at[c] = -1;
         halt_late_packet[c] = 0;
         div_done_at[c] = -1;
         halt_at[c] = -1;
@@ -2230,12 +2232,16 @@ package dkd_model_pkg;
     // irrevocably completes: a device load or an sc.w at any time, a thread
     // operation in the next cycle, when the scheduler answers it. An interrupt
     // due at that boundary is taken first, in the cycle after the halt reached
-    // the trap logic or after the packet that it let through
+    // the trap logic or up to two cycles after the packet that it let through
     function string debug_event(int c, bit [31:0] packet, bit irq);
       string err = "";
       int kind;
       if (stepping[c]) step_events[c]++;
-      if (!halt_request[c] || halt_at[c] < 0 || now <= halt_at[c] + HALT_REACH) return err;
+      if (!halt_request[c] || halt_at[c] < 0 || now < halt_at[c] + HALT_REACH) return err;
+      if (now == halt_at[c] + HALT_REACH) begin
+        halt_edge_at[c] = now;
+        return err;
+      end
       kind = irq ? 0 : irrevocable_kind(c, packet);
       if (halt_late[c] == 0 && (kind == 1 || kind == 2 ||
                                 ((kind == 3 || irq) && now == halt_at[c] + HALT_REACH + 1))) begin
@@ -2244,7 +2250,7 @@ package dkd_model_pkg;
         halt_late_packet[c] = !irq;
         return err;
       end
-      if (halt_late[c] == 1 && halt_late_packet[c] && irq && now == halt_late_at[c] + 1) begin
+      if (halt_late[c] == 1 && halt_late_packet[c] && irq && (now == halt_late_at[c] + 1 || now == halt_late_at[c] + 2)) begin
         halt_late[c]++;
         halt_late_at[c] = now;
         halt_late_packet[c] = 0;
@@ -2274,6 +2280,7 @@ package dkd_model_pkg;
       halt_request[c] = 1;
       halt_late[c] = 0;
       halt_late_at[c] = -1;
+      halt_edge_at[c] = -1;
       halt_late_packet[c] = 0;
       halt_by_store[c] = sys_store_commit;
       halt_at[c] = (!sys_store_commit && written >= now - 1) ? written : -1;
@@ -2288,8 +2295,9 @@ package dkd_model_pkg;
 
 
     // a DBG_STATUS read in its access cycle. A requested halt of a running
-    // context shows from HALT_SHOWN cycles after the write, or two cycles after
-    // the one packet or entry that it lets through, unless the oldest packet
+    // context shows from HALT_SHOWN cycles after the write, or three cycles
+    // after the one packet or entry that it lets through or that retires in the
+    // cycle in which the halt reaches the trap logic, unless the oldest packet
     // may wait at wb for the bus. The bound holds only for a context with no
     // divide outstanding, so a context whose committed divide had not written
     // its result at the write is left out
@@ -2298,7 +2306,8 @@ package dkd_model_pkg;
       if (!halt_request[c] || halt_at[c] < 0 || state[c] != ST_RUN || boundary_may_wait(c)) return "";
       if (div_queue[c].size() != 0 || div_done_at[c] >= halt_at[c]) return "";
       due = halt_at[c] + HALT_SHOWN;
-      if (halt_late_at[c] >= 0 && halt_late_at[c] + 2 > due) due = halt_late_at[c] + 2;
+      if (halt_late_at[c] >= 0 && halt_late_at[c] + 3 > due) due = halt_late_at[c] + 3;
+      if (halt_edge_at[c] >= 0 && halt_edge_at[c] + 3 > due) due = halt_edge_at[c] + 3;
       if (cycle < due) return "";
       if (value[6:4] == 3'(ST_HALT)) begin
         status_bounded++;

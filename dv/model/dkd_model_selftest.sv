@@ -307,7 +307,7 @@ module dkd_model_selftest;
                 iss.status_seen(1, 4000 + HALT_SHOWN, 32'h0000_0010) == "");
 
     // an interrupt due at the boundary after the device load that a halt let through is entered first
-    for (int delay = 1; delay <= 2; delay++) begin
+    for (int delay = 1; delay <= 3; delay++) begin
       iss = new();
       next_addr = 32'hA00;
       iss.state[1] = ST_RUN;
@@ -324,7 +324,9 @@ module dkd_model_selftest;
         expect_true({"an entry in the cycle after it is accepted:", err}, err == "");
         iss.now = 3012;
         expect_true("a packet after that entry is flagged", iss.debug_event(1, iss.pc[1] + 16, 0) != "");
-      end else expect_true("an entry two cycles after it is flagged", err != "");
+      end else if (delay == 2) begin
+        expect_true({"an entry two cycles after it is accepted:", err}, err == "");
+      end else expect_true("an entry three cycles after it is flagged", err != "");
     end
   endtask
 
