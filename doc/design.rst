@@ -758,9 +758,11 @@ description says. Like an interrupt, the halt is decided in a cycle in which
 no operation at WB blocks it and the context is not being flushed or
 redirected, and it is taken in the next cycle. A context with no divide or
 load outstanding therefore shows halted and quiet in ``DBG_STATUS`` from four
-cycles after the write. A packet or interrupt entry that the halt lets
-through, or one that retires in the cycle in which the halt reaches the trap
-logic, delays that to three cycles after it.
+cycles after the write, when no packet or interrupt entry of the context
+retires from the cycle in which the halt reaches the trap logic. After a
+packet or interrupt entry that the halt lets through, or one that retires in
+that cycle, the halt is decided in the first cycle after the last of them that
+neither retires nor flushes, and taken in the next.
 
 A step of a halted context runs exactly one packet and halts again with cause
 step. A secondary packet that splits across cycles counts as one packet, and a

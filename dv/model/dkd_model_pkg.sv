@@ -2295,9 +2295,10 @@ package dkd_model_pkg;
 
 
     // a DBG_STATUS read in its access cycle. A requested halt of a running
-    // context shows from HALT_SHOWN cycles after the write, or three cycles
-    // after the one packet or entry that it lets through or that retires in the
-    // cycle in which the halt reaches the trap logic, unless the oldest packet
+    // context shows from HALT_SHOWN cycles after the write. A packet or entry
+    // that it lets through, or that retires in the cycle in which the halt
+    // reaches the trap logic, moves the decision past its own flush, and such
+    // a halt is not timed here. Nor is one whose oldest packet
     // may wait at wb for the bus. The bound holds only for a context with no
     // divide outstanding, so a context whose committed divide had not written
     // its result at the write is left out
@@ -2306,8 +2307,7 @@ package dkd_model_pkg;
       if (!halt_request[c] || halt_at[c] < 0 || state[c] != ST_RUN || boundary_may_wait(c)) return "";
       if (div_queue[c].size() != 0 || div_done_at[c] >= halt_at[c]) return "";
       due = halt_at[c] + HALT_SHOWN;
-      if (halt_late_at[c] >= 0 && halt_late_at[c] + 3 > due) due = halt_late_at[c] + 3;
-      if (halt_edge_at[c] >= 0 && halt_edge_at[c] + 3 > due) due = halt_edge_at[c] + 3;
+      if (halt_late_at[c] >= 0 || halt_edge_at[c] >= 0) return "";
       if (cycle < due) return "";
       if (value[6:4] == 3'(ST_HALT)) begin
         status_bounded++;

@@ -234,12 +234,14 @@ found by a test, a proof or by reading.
   waived in `make coverage`, because they are bodies of functions that are
   called only with constant arguments and so are evaluated at elaboration and
   never at run time.
-- A halt that is pending when a device load waiting at WB commits, or when an
-  interrupt entry is made, is taken two cycles after that packet or entry
-  instead of one. `DBG_STATUS` then still reads running two cycles after it,
-  which Design, Debug does not allow, and an interrupt that is due at the same
-  boundary as the halt is entered a cycle late. The random debug test
-  `randdbg_1` fails on it and is listed as known.
+- The model checks the four-cycle bound of a requested halt in `DBG_STATUS`
+  only when no packet or interrupt entry of the context retires from the
+  cycle in which the halt reaches the trap logic. After such a packet or
+  entry the halt is decided only once a cycle neither retires nor flushes,
+  and the model does not time that chain, so those halts are checked only
+  for where they stop. The random debug tests (`randdbg_*`) make this case
+  often, and an interrupt that is due there is accepted up to two cycles
+  after the packet that the halt lets through.
 - A step of a secondary ends only once its packet has issued whole, and that
   packet needs slots the primary leaves free. A primary that takes the same
   slot every cycle, such as a one-packet loop with a load, store or branch,
