@@ -69,8 +69,13 @@ ifeq ($(DKD_BLOCK),dkd_merge)
 export SETUP_SLACK_MARGIN = 30
 endif
 
-# The merge unit has 2,414 ports for 11,000 cells, more than the die edge of
-# a 40% utilization holds at two tracks per pin, so its core is made larger.
-ifeq ($(DKD_BLOCK),dkd_merge)
+# The merge unit has 2,414 ports for 11,000 cells and EX2 2,015 ports for 6,100,
+# more than the die edge of a 40% utilization holds at two tracks per pin, so
+# their cores are made larger. The trap unit has 5,781 ports for 29,600 cells,
+# which needs the edge of a 15% core.
+ifneq ($(filter dkd_merge dkd_pipe_ex2,$(DKD_BLOCK)),)
 export CORE_UTILIZATION = 30
+endif
+ifeq ($(DKD_BLOCK),dkd_trap)
+export CORE_UTILIZATION = 15
 endif
