@@ -145,11 +145,11 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 185 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 198 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 60,409 cells after flattening | `make lint elab` |
-| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 99.5% of line points (983 of 988), 99.6% of branch points (1492 of 1498), three waivers | `make COVERAGE=1 coverage` |
-| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 11 of 11 hit, `c_watch_halt`, `c_step`, `c_exit_joiner_queue_full` and `c_queue_full_create_zero` also in top-level tests | `make COVERAGE=1 coverage` |
+| Lint and elaboration | clean | clean, 60,285 cells after flattening | `make lint elab` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 100% of line points (968 of 968), 100% of branch points (1486 of 1486), seven waivers | `make COVERAGE=1 coverage` |
+| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 13 of 13 hit, the six marked top (`c_watch_halt`, `c_step`, `c_exit_joiner_queue_full`, `c_queue_full_create_zero`, `c_lr_drain_meet`, `c_wb_err_wait`) also in top-level tests | `make COVERAGE=1 coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
 | AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
@@ -387,23 +387,24 @@ found by a test, a proof or by reading.
 
 ## CI stage times
 
-`.ci/run` on the final tree, on an 8-core machine that ran three layouts and a
-gate-level simulation at the same time, took 1,011 seconds and exited 0.
+`.ci/run` on the final tree, in a fresh clone on an 8-core machine that ran
+two layouts at the same time, took 1,839 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 11 s | passed |
-| test | 421 s | 185 passed, 0 failed |
-| elab | 19 s | passed, 60,409 cells |
-| coverage | 9 s | 99.5% of lines, 99.6% of branches, 11 of 11 cover points |
-| formal | 164 s | every proof passed |
-| mutants | 383 s | 39 killed and 1 waived of 40 rows |
+| lint | 17 s | passed |
+| test | 752 s | 198 passed, 0 failed |
+| elab | 24 s | passed, 60,285 cells |
+| coverage | 12 s | 100% of lines, 100% of branches, 13 of 13 cover points |
+| formal | 290 s | every proof passed |
+| mutants | 744 s | 39 killed and 1 waived of 40 rows |
 
 The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
-2) took 2,882 seconds on the tree before the register-use mask, while the
-other six cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s,
-formal 324 s and mutants 1,054 s, with 185 passed and 0 failed. The RTL
-changes since then add no test and no mutant row.
+2) took 2,882 seconds on an earlier tree with 185 tests, while the other six
+cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s, formal
+324 s and mutants 1,054 s. It has not been run on two cores since. The 13
+tests added since then took 98 seconds of simulation in all in the run above, and the reach
+tasks of the two merge proofs 28 and 21 seconds.
 
 The testbenches are compiled at `-O1` (`SIM_OPT`), because at `-O2` gcc spent
 minutes on each of the largest evaluation functions and the tests ran no
