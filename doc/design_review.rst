@@ -110,4 +110,29 @@ that none does yet.
      - A primary takes slot 3 in every packet while a secondary's split packet waits for slot 3, so an interrupt or debug halt of that secondary never takes effect.
      - hang of interrupt entry and debug halt
      - The entry or halt flushes the partly issued packet, which has committed nothing, and the packet is fetched again and issues from its start after MRET or the resume.
-     - ``split_hold_halt``, ``split_hold_irq``
+     - ``split_hold_halt``, ``split_hold_irq``, and at random offsets ``randdbg_4``, ``randdbg_25``, ``randdbg_6``, ``randdbg_p3``, ``randdbg_1``
+   * - R20
+     - A load that waits at WB completes in a cycle that neither commits its packet nor flushes the context, and its result goes to the hold registers.
+     - none, control logic that no input reaches
+     - The slot-3 operation that waits issues last, so its packet commits when it completes, and every other cycle flushes. The hold path of a completed wait is removed.
+     - the trap checker's ``a_wait_done_ends`` in every top-level test
+   * - R21
+     - The isolation and issue-once proofs of the merge unit pass while their environment never splits, flushes or moves the primary select.
+     - proof that can pass vacuously
+     - Each proof has a reach task for a secondary issue beside the primary, a split packet that completes, a flush of a partly issued packet and a change of the primary select, and fails when one is not reached.
+     - ``make formal`` (``merge_iso`` and ``merge_once``, task ``reach``)
+   * - R22
+     - An LR.W bank read meets another context's drain to its granule, and a write-back error report waits for its turn, and no test reaches either.
+     - untested logic
+     - None needed in the design. Directed tests reach both and the cover points fail ``make coverage`` when they are not hit.
+     - ``lrsc_meet`` (``c_lr_drain_meet``), ``buserr_wb_wait`` (``c_wb_err_wait``)
+   * - R23
+     - A halt pending when a packet that it lets through commits, or when an interrupt entry is made, is taken later than the one-cycle decision was first described.
+     - specification
+     - The description now states that the halt is decided in the first cycle after such a packet or entry that neither retires nor flushes. The model times only halts that let nothing through.
+     - ``randdbg_1`` and the other ``randdbg`` tests
+   * - R24
+     - One gate-level run left ``s_apb_pready`` unknown after reset on a netlist that was not kept.
+     - unknown control output in simulation
+     - No RTL cause was found on unit netlists of the RTL before and after it. Its RTL was never committed on its own, so it cannot be rebuilt.
+     - unit gate-level runs described in Synthesis and layout, section Gate-level run, and ``make gates-run`` on the later netlists
