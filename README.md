@@ -175,7 +175,7 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 637,800 cells and 36 macros, 86.9 ps (WC), 1304.1 ps (BC) | `make synth` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 638,084 cells and 36 macros, 63.9 ps (WC), 1291.0 ps (BC) | `make synth` |
 | Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 9 blocks pass: the AXI slave, AXI master, scheduler and merge unit (worst setup 303.1 ps, worst hold 2.0 ps) and five load/store submodules | `make pnr-B` |
 | Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_itcm` 7.6 ps short of hold at BC, the system registers 5.1 ps short at the first margin, `dkd_dtcm` out of memory, the 16 ps run of the system registers and `dkd_fetch_port` not finished, 12 blocks not run, see `syn/README.rst` | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL: no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
