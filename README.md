@@ -133,7 +133,12 @@ The mutant stage runs one row per core, the top-level rows first.
 The full top is past 40,000 cells, so `make pnr` lays it out unit by unit from
 one configuration and one SDC (`syn/`). The load/store unit, the fetch unit
 and the pipeline are past 40,000 cells too and are laid out as their
-submodules, which `syn/README.rst` lists with what this leaves out.
+submodules, which `syn/README.rst` lists with what this leaves out. The
+operand bypass is laid out at eight operands, the size of its RD stage
+instance (16,042 cells after synthesis), and stands for its 32-operand
+instance in the capture path (63,983 cells), which is the same logic per
+operand. It has no clock, so the SDC times it against a virtual clock of the
+same period.
 
 Spike is not packaged for the project's machines, so the RV32IM programs are
 compared with `qemu-riscv32`, the nearest packaged RISC-V simulator.
@@ -176,9 +181,9 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 638,084 cells and 36 macros, 63.9 ps (WC), 1291.0 ps (BC) | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 9 blocks pass: the AXI slave, AXI master, scheduler and merge unit (worst setup 303.1 ps, worst hold 2.0 ps) and five load/store submodules | `make pnr-B` |
-| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_itcm` 7.6 ps short of hold at BC, the system registers 5.1 ps short at the first margin, `dkd_dtcm` out of memory, the 16 ps run of the system registers and `dkd_fetch_port` not finished, 12 blocks not run, see `syn/README.rst` | `make pnr` |
-| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL: no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 14 blocks pass: the AXI slave, AXI master, scheduler and merge unit, five load/store submodules, the I-TCM and packet buffer of the fetch unit, and the operand bypass, divider and EX2 stage of the pipeline (worst setup 303.1 ps, worst hold 2.0 ps) | `make pnr-B` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_dtcm` 3.6 ps short of hold at WC and 1.8 ps at BC at the 40 ps margin, the system registers 5.1 ps short at BC at the 8 ps margin, `dkd_trap` and `dkd_pipe_ex1` not finished, `dkd_fetch_port` stopped, 7 blocks not run, see `syn/README.rst` | `make pnr` |
+| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 7): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
 and progress figures come from a checker bound to the merge unit
@@ -291,22 +296,24 @@ found by a test, a proof or by reading.
   merge unit together, which put the earlier compare in MG at -158.3 ps with
   500 ps port budgets, has not been run again with the compare moved. In the
   full-top runs since the move no path passes the compare.
-- `make pnr` does not pass as a whole. Of its blocks, the AXI slave, AXI
-  master, scheduler, merge unit and five load/store submodules are routed and
-  pass. `dkd_itcm` misses hold at BC by 7.6 ps at the macro data pins after
-  two runs. The system registers missed hold at BC by 5.1 ps at the 8 ps
-  margin, and their run at 16 ps was still in detailed routing after running
-  out of memory once. `dkd_dtcm` ran out of memory in detailed routing twice,
-  and `dkd_fetch_port` was still in detailed routing. The D-cache, I-cache,
-  predictor, packet buffer and every pipeline block have not been laid out,
-  for lack of machine time and memory. Synthesis and layout, section Layout,
-  has the figures.
+- `make pnr` does not pass as a whole. Fourteen of its blocks are routed and
+  pass, the I-TCM with hold repaired to 80 ps. `dkd_dtcm` is routed with no
+  DRC violation but misses hold by 3.6 ps at WC and 1.8 ps at BC, on input
+  paths to its bank select register, at the 40 ps margin it was laid out
+  with. Its run at the present 80 ps margin, about three hours on this
+  machine, has not been made. The system registers missed hold at BC by
+  5.1 ps at the 8 ps margin, and their run at 16 ps has not finished.
+  `dkd_trap` and `dkd_pipe_ex1` were still running when the figures were
+  taken, `dkd_fetch_port` (42,887 cells) was stopped in global routing, and
+  the D-cache, I-cache, predictor half, register bank, MPU, MAC and operand
+  capture have not been laid out, for lack of machine time and memory.
+  Synthesis and layout, section Layout, has the figures.
 - The load/store unit, the fetch unit and the pipeline are laid out as their
   submodules. The logic between the submodules of each (about 42,000 cells in
-  all) is not in any layout. The operand bypass (`dkd_bypass`) is in `make pnr`
-  at the size of its RD stage instance (16,042 cells) but has only been
-  placed, and its 32-operand instance in the capture path (63,983 cells) has
-  no layout of its own.
+  all) is not in any layout. The operand bypass (`dkd_bypass`) is laid out at
+  the size of its RD stage instance (16,358 cells after the repairs), and its
+  32-operand instance in the capture path (63,983 cells in the full top) is
+  the same logic per operand and has no layout of its own.
 - On the netlist of the fourth full-top synthesis, `s_apb_pready` stayed
   unknown in every cycle after reset in the gate-level run, while every other
   control output was known and the `memory` program passed. That netlist was
