@@ -54,12 +54,14 @@ ifneq ($(filter dkd_itcm dkd_dtcm dkd_icache dkd_dcache,$(DKD_BLOCK)),)
 export HOLD_SLACK_MARGIN = 80
 endif
 
-# The system registers left 5.1 ps of hold at BC after detailed routing on
-# short paths inside the interrupt controller, where the routed clock tree
-# has a few ps more skew than the global-route estimate. Hold is repaired to
-# 16 ps on that unit.
+# The system registers end hold at BC after detailed routing below the repair
+# margin on short paths inside the interrupt controller (cfg_edge_reg to
+# clear_d1_reg), where the routed clock tree has more skew than the
+# global-route estimate: 5.1 ps short with an 8 ps margin and 1.4 ps short
+# with 16 ps, about 0.5 ps of routed slack for each ps of margin. Hold is
+# repaired to 32 ps on that unit, which by that trend leaves about 6 ps at BC.
 ifeq ($(DKD_BLOCK),dkd_apb_regs)
-export HOLD_SLACK_MARGIN = 16
+export HOLD_SLACK_MARGIN = 32
 endif
 
 # The issue outputs of the merge unit are reached from its inputs through the
