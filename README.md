@@ -394,24 +394,27 @@ found by a test, a proof or by reading.
 
 ## CI stage times
 
-`.ci/run` on the final tree, in a fresh clone on an 8-core machine that ran
-two layouts at the same time, took 1,839 seconds and exited 0.
+`.ci/run` in a fresh clone of the final RTL, testbench and scripts (later
+commits change only the layout configuration in `syn/` and documents), on an
+8-core machine that ran two layouts at the same time, took 1,709 seconds and
+exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 17 s | passed |
-| test | 752 s | 198 passed, 0 failed |
-| elab | 24 s | passed, 60,285 cells |
-| coverage | 12 s | 100% of lines, 100% of branches, 13 of 13 cover points |
-| formal | 290 s | every proof passed |
-| mutants | 744 s | 39 killed and 1 waived of 40 rows |
+| lint | 15 s | passed |
+| test | 506 s | 198 passed, 0 failed |
+| elab | 22 s | passed, 60,285 cells |
+| coverage | 10 s | 100% of lines, 100% of branches, 13 of 13 cover points |
+| formal | 324 s | every proof passed |
+| mutants | 827 s | 39 killed and 1 waived of 40 rows |
 
 The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
 2) took 2,882 seconds on an earlier tree with 185 tests, while the other six
 cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s, formal
 324 s and mutants 1,054 s. It has not been run on two cores since. The 13
-tests added since then took 98 seconds of simulation in all in the run above, and the reach
-tasks of the two merge proofs 28 and 21 seconds.
+tests added since then took 98 seconds of simulation in all, and the reach
+tasks of the two merge proofs 28 and 21 seconds, in an earlier 8-core run of
+`.ci/run` on the same RTL and tests.
 
 The testbenches are compiled at `-O1` (`SIM_OPT`), because at `-O2` gcc spent
 minutes on each of the largest evaluation functions and the tests ran no
