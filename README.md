@@ -181,8 +181,8 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 638,084 cells and 36 macros, 63.9 ps (WC), 1291.0 ps (BC) | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 15 blocks pass: the AXI slave, AXI master, scheduler and merge unit, five load/store submodules, the I-TCM and packet buffer of the fetch unit, and the operand bypass, divider, EX1 and EX2 stages of the pipeline (worst setup 303.1 ps, worst hold 0.6 ps) | `make pnr-B` |
-| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_dtcm` 3.6 ps short of hold at WC and 1.8 ps at BC at the 40 ps margin, the system registers 5.1 ps short at BC at the 8 ps margin, `dkd_trap` not finished, `dkd_fetch_port` stopped, 7 blocks not run, see `syn/README.rst` | `make pnr` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 22 blocks pass: the system registers, the AXI slave, AXI master, scheduler and merge unit, five load/store submodules, the I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 303.1 ps, worst hold 0.6 ps) | `make pnr-B` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_dtcm` 3.6 ps short of hold at WC and 1.8 ps at BC at the 40 ps margin, its 80 ps run not made; `dkd_dcache` and `dkd_icache` not run; see `syn/README.rst` | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 7): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
@@ -296,18 +296,15 @@ found by a test, a proof or by reading.
   merge unit together, which put the earlier compare in MG at -158.3 ps with
   500 ps port budgets, has not been run again with the compare moved. In the
   full-top runs since the move no path passes the compare.
-- `make pnr` does not pass as a whole. Fifteen of its blocks are routed and
-  pass, the I-TCM with hold repaired to 80 ps. `dkd_dtcm` is routed with no
-  DRC violation but misses hold by 3.6 ps at WC and 1.8 ps at BC, on input
-  paths to its bank select register, at the 40 ps margin it was laid out
-  with. Its run at the present 80 ps margin, about three hours on this
-  machine, has not been made. The system registers missed hold at BC by
-  5.1 ps at the 8 ps margin, and their run at 16 ps has not finished.
-  `dkd_trap` was still in detailed routing when the figures were taken,
-  `dkd_fetch_port` (42,887 cells) was stopped in global routing, and
-  the D-cache, I-cache, predictor half, register bank, MPU, MAC and operand
-  capture have not been laid out, for lack of machine time and memory.
-  Synthesis and layout, section Layout, has the figures.
+- `make pnr` does not pass as a whole. 22 of its blocks are routed and pass,
+  the I-TCM with hold repaired to 80 ps. `dkd_dtcm` is routed with no DRC
+  violation but misses hold by 3.6 ps at WC and 1.8 ps at BC, on input paths
+  to its bank select register, at the 40 ps margin it was laid out with. Its
+  run at the present 80 ps margin, about three hours with the machine's
+  memory to itself, has not been made. The D-cache and the I-cache have not
+  been laid out, for lack of machine time and memory: each needs the memory
+  of the machine to itself or beside one small block. Synthesis and layout,
+  section Layout, has the figures.
 - The load/store unit, the fetch unit and the pipeline are laid out as their
   submodules. The logic between the submodules of each (about 42,000 cells in
   all) is not in any layout. The operand bypass (`dkd_bypass`) is laid out at
