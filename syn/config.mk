@@ -48,10 +48,20 @@ export HOLD_SLACK_MARGIN = 8
 # are faster than the global-route estimate, so hold at those pins ends below
 # the repair margin at BC after detailed routing. The I-TCM ended 26.1 ps short
 # with an 8 ps margin and 7.6 ps short with 40 ps, which gains about 0.6 ps of
-# routed slack for each ps of margin. Hold is repaired to 80 ps in the blocks
-# with macros, which by that trend leaves about 15 ps at BC.
-ifneq ($(filter dkd_itcm dkd_dtcm dkd_icache dkd_dcache,$(DKD_BLOCK)),)
+# routed slack for each ps of margin. Hold is repaired to 80 ps in the TCMs,
+# which by that trend leaves about 15 ps at BC.
+ifneq ($(filter dkd_itcm dkd_dtcm,$(DKD_BLOCK)),)
 export HOLD_SLACK_MARGIN = 80
+endif
+
+# The caches repair the macro pins to the same 80 ps, and their register paths
+# to the margin above. With every path repaired to 80 ps, the I-cache's clock
+# tree step stopped at the resizer's buffer limit after 8,735 hold buffers, on
+# its valid and way flops. macro_hold.tcl gives the reason and the method.
+ifneq ($(filter dkd_icache dkd_dcache,$(DKD_BLOCK)),)
+export DKD_MACRO_HOLD_MARGIN = 80
+export PRE_CTS_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
 endif
 
 # The system registers end hold at BC after detailed routing below the repair
@@ -69,6 +79,14 @@ endif
 # because a repair to 0 ps left -9.9 ps after global routing.
 ifeq ($(DKD_BLOCK),dkd_merge)
 export SETUP_SLACK_MARGIN = 30
+endif
+
+# The D-cache's four 2048x39 data macros are 166 um tall in a 218 um core.
+# With the default 2 um halo the macro placer left a 1.1 um channel above one
+# of them that the power grid could not strap (PDN-0179). A 4 um halo leaves
+# the grid room between the macros and the core edge.
+ifeq ($(DKD_BLOCK),dkd_dcache)
+export MACRO_PLACE_HALO = 4 4
 endif
 
 # The merge unit has 2,414 ports for 11,000 cells and EX2 2,015 ports for 6,100,
