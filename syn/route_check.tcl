@@ -5,6 +5,12 @@ load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
+# The extraction fills the database only. The timer sees the extracted wires
+# once they are read back from the SPEF; without that it times every net with
+# its pin loads alone.
+set spef_file $::env(RESULTS_DIR)/5_route.spef
+write_spef $spef_file
+read_spef $spef_file
 
 dkd_report_timing $::env(WORK_HOME)/timing_route.txt
 dkd_write_summary $::env(WORK_HOME)/summary_route.txt
