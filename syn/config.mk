@@ -40,16 +40,20 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
 
-# Hold is repaired to 8 ps rather than to 0, because the routed parasitics left
-# register paths of the AXI slave just under zero at the fast corner.
+# Hold margins. The routed check (route_check.tcl) once timed every net with
+# its pin loads alone, because the extracted wires were not read back into the
+# timer. The margins below were chosen from routed hold figures of that check,
+# which were short by about the wire delay of each path. Read with the
+# extracted wires, the routed hold slack at BC of the blocks laid out with
+# these margins ends within a few ps of the repair margin or above it. The
+# margins tighten and relax nothing, and the routed runs of syn/README.rst
+# were made with them, so they stay as set.
+#
+# Hold is repaired to 8 ps rather than to 0.
 export HOLD_SLACK_MARGIN = 8
 
-# The routed wires to the fakeram7 data pins, whose library hold time is 50 ps,
-# are faster than the global-route estimate, so hold at those pins ends below
-# the repair margin at BC after detailed routing. The I-TCM ended 26.1 ps short
-# with an 8 ps margin and 7.6 ps short with 40 ps, which gains about 0.6 ps of
-# routed slack for each ps of margin. Hold is repaired to 80 ps in the TCMs,
-# which by that trend leaves about 15 ps at BC.
+# The TCMs repair hold to 80 ps. The fakeram7 data pins have a library hold
+# time of 50 ps.
 ifneq ($(filter dkd_itcm dkd_dtcm,$(DKD_BLOCK)),)
 export HOLD_SLACK_MARGIN = 80
 endif
@@ -57,19 +61,14 @@ endif
 # The caches repair the macro pins to the same 80 ps, and their register paths
 # to the margin above. With every path repaired to 80 ps, the I-cache's clock
 # tree step stopped at the resizer's buffer limit after 8,735 hold buffers, on
-# its valid and way flops. macro_hold.tcl gives the reason and the method.
+# its valid and way flops. macro_hold.tcl gives the method.
 ifneq ($(filter dkd_icache dkd_dcache,$(DKD_BLOCK)),)
 export DKD_MACRO_HOLD_MARGIN = 80
 export PRE_CTS_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
 endif
 
-# The system registers end hold at BC after detailed routing below the repair
-# margin on short paths inside the interrupt controller (cfg_edge_reg to
-# clear_d1_reg), where the routed clock tree has more skew than the
-# global-route estimate: 5.1 ps short with an 8 ps margin and 1.4 ps short
-# with 16 ps, about 0.5 ps of routed slack for each ps of margin. Hold is
-# repaired to 32 ps on that unit, which by that trend leaves about 6 ps at BC.
+# The system registers repair hold to 32 ps.
 ifeq ($(DKD_BLOCK),dkd_apb_regs)
 export HOLD_SLACK_MARGIN = 32
 endif

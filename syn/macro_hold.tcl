@@ -1,14 +1,13 @@
 # Hook of the clock tree and global route steps of the two caches
 # (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL in config.mk).
 #
-# Hold at the data pins of the fakeram7 macros ends below the repair margin
-# after detailed routing, so the macro pins are repaired to the larger margin
-# DKD_MACRO_HOLD_MARGIN (config.mk gives the figures). The caches also hold
-# several hundred valid and way flops whose register paths are short, and a
-# repair of every path to that margin stopped the I-cache's clock tree step at
-# the resizer's buffer limit with 8,735 hold buffers and paths still 41 ps
-# short of it. So the register paths keep the configuration's HOLD_SLACK_MARGIN
-# and only the macro pins get the larger one.
+# The macro pins of the caches are repaired to DKD_MACRO_HOLD_MARGIN, the
+# 80 ps margin of the TCMs (config.mk). The caches also hold several hundred
+# valid and way flops whose register paths are short, and a repair of every
+# path to that margin stopped the I-cache's clock tree step at the resizer's
+# buffer limit with 8,735 hold buffers and paths still 41 ps short of it. So
+# the register paths keep the configuration's HOLD_SLACK_MARGIN and only the
+# macro pins get the larger one.
 #
 # The flow's repair call is wrapped. For the call only, the hold uncertainty at
 # the clock pins of the macros is raised by the difference of the two margins
