@@ -136,3 +136,8 @@ that none does yet.
      - unknown control output in simulation
      - No RTL cause was found on unit netlists of the RTL before and after it. Its RTL was never committed on its own, so it cannot be rebuilt.
      - unit gate-level runs described in Synthesis and layout, section Gate-level run, and ``make gates-run`` on the later netlists
+   * - R25
+     - The routed check of each layout extracts the wires into the database but never reads them back into the timer, so every net is timed with its pin loads alone. Routed setup slack comes out too large and routed hold slack too small.
+     - sign-off figures wrong
+     - The check writes the extracted SPEF, reads it back, and fails when any driver but a dummy load of the clock tree has no extracted wires. The routed blocks were timed again from their routed databases.
+     - ``make pnr-B`` (step ``5_4_check``), and the recheck of the routed blocks in Synthesis and layout, section Layout

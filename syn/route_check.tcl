@@ -12,6 +12,27 @@ set spef_file $::env(RESULTS_DIR)/5_route.spef
 write_spef $spef_file
 read_spef $spef_file
 
+# Every driver must have its wires in the timer. The clock tree's dummy loads
+# (clkload*) drive no net and are the only drivers allowed without them.
+with_output_to_variable annotation { report_parasitic_annotation -report_unannotated }
+if { ![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
+     || ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial] } {
+  error "route_check.tcl: no parasitic annotation report"
+}
+set listed 0
+foreach line [split $annotation "\n"] {
+  if { [regexp {^\s+(\S+)$} $line -> pin] } {
+    incr listed
+    if { ![regexp {(^|/)clkload\d+/[^/]+$} $pin] } {
+      error "route_check.tcl: driver $pin has no extracted wires"
+    }
+  }
+}
+if { $partial != 0 || $listed != $unannotated } {
+  error "route_check.tcl: $unannotated unannotated drivers, $listed listed, $partial partly annotated"
+}
+puts "route_check: extracted wires on every driver but $unannotated clock tree dummy loads"
+
 dkd_report_timing $::env(WORK_HOME)/timing_route.txt
 dkd_write_summary $::env(WORK_HOME)/summary_route.txt
 
