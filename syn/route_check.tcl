@@ -12,8 +12,9 @@ set spef_file $::env(RESULTS_DIR)/5_route.spef
 write_spef $spef_file
 read_spef $spef_file
 
-# Every driver must have its wires in the timer. The clock tree's dummy loads
-# (clkload*) drive no net and are the only drivers allowed without them.
+# Every driver that drives a load must have its wires in the timer. Only
+# drivers without a load may go without them: the clock tree's dummy loads
+# (clkload*), unused macro outputs and unused inputs.
 with_output_to_variable annotation { report_parasitic_annotation -report_unannotated }
 if { ![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
      || ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial] } {
@@ -21,17 +22,30 @@ if { ![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
 }
 set listed 0
 foreach line [split $annotation "\n"] {
-  if { [regexp {^\s+(\S+)$} $line -> pin] } {
+  if { [regexp {^\s+(\S+)$} $line -> name] } {
     incr listed
-    if { ![regexp {(^|/)clkload\d+/[^/]+$} $pin] } {
-      error "route_check.tcl: driver $pin has no extracted wires"
+    # an input port drives the net of its own name
+    set pin [get_pins -quiet $name]
+    if { [llength $pin] == 1 } {
+      set net [get_nets -quiet -of_objects $pin]
+      set own 1
+    } elseif { [llength [get_ports -quiet $name]] == 1 } {
+      set net [get_nets -quiet $name]
+      set own 0
+    } else {
+      error "route_check.tcl: unannotated driver $name not found"
+    }
+    if { [llength $net] > 0
+         && ([llength [get_pins -quiet -of_objects $net]] > $own
+             || [llength [get_ports -quiet -of_objects $net]] > 0) } {
+      error "route_check.tcl: driver $name has loads and no extracted wires"
     }
   }
 }
 if { $partial != 0 || $listed != $unannotated } {
   error "route_check.tcl: $unannotated unannotated drivers, $listed listed, $partial partly annotated"
 }
-puts "route_check: extracted wires on every driver but $unannotated clock tree dummy loads"
+puts "route_check: extracted wires on every driver with a load, $unannotated drivers without a load"
 
 dkd_report_timing $::env(WORK_HOME)/timing_route.txt
 dkd_write_summary $::env(WORK_HOME)/summary_route.txt
