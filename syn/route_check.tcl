@@ -28,16 +28,18 @@ foreach line [split $annotation "\n"] {
     set pin [get_pins -quiet $name]
     if { [llength $pin] == 1 } {
       set net [get_nets -quiet -of_objects $pin]
-      set own 1
+      set own_pins 1
+      set own_ports 0
     } elseif { [llength [get_ports -quiet $name]] == 1 } {
       set net [get_nets -quiet $name]
-      set own 0
+      set own_pins 0
+      set own_ports 1
     } else {
       error "route_check.tcl: unannotated driver $name not found"
     }
     if { [llength $net] > 0
-         && ([llength [get_pins -quiet -of_objects $net]] > $own
-             || [llength [get_ports -quiet -of_objects $net]] > 0) } {
+         && ([llength [get_pins -quiet -of_objects $net]] > $own_pins
+             || [llength [get_ports -quiet -of_objects $net]] > $own_ports) } {
       error "route_check.tcl: driver $name has loads and no extracted wires"
     }
   }
