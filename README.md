@@ -181,8 +181,8 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 638,084 cells and 36 macros, 63.9 ps (WC), 1291.0 ps (BC) | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC | no DRC, no negative slack | 22 blocks pass: the system registers, the AXI slave, AXI master, scheduler and merge unit, five load/store submodules, the I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 303.1 ps, worst hold 0.6 ps) | `make pnr-B` |
-| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_dtcm` 3.6 ps short of hold at WC and 1.8 ps at BC at the 40 ps margin, its 80 ps run not made; `dkd_dcache` and `dkd_icache` not run; see `syn/README.rst` | `make pnr` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 23 blocks pass: the system registers, AXI slave, AXI master and merge unit, the D-cache and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer) | `make pnr-B` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_dtcm` misses setup at WC by 145.8 ps (40 ps hold margin) and 154.8 ps (80 ps) in its two runs, with no DRC and positive hold; `dkd_sched` not timed with the routed wires (its earlier routed database was not kept and its new run did not finish in time for this release); see `syn/README.rst` | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 7): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
@@ -296,15 +296,28 @@ found by a test, a proof or by reading.
   merge unit together, which put the earlier compare in MG at -158.3 ps with
   500 ps port budgets, has not been run again with the compare moved. In the
   full-top runs since the move no path passes the compare.
-- `make pnr` does not pass as a whole. 22 of its blocks are routed and pass,
-  the I-TCM with hold repaired to 80 ps. `dkd_dtcm` is routed with no DRC
-  violation but misses hold by 3.6 ps at WC and 1.8 ps at BC, on input paths
-  to its bank select register, at the 40 ps margin it was laid out with. Its
-  run at the present 80 ps margin, about three hours with the machine's
-  memory to itself, has not been made. The D-cache and the I-cache have not
-  been laid out, for lack of machine time and memory: each needs the memory
-  of the machine to itself or beside one small block. Synthesis and layout,
+- `make pnr` does not pass as a whole. 23 of its 25 blocks are routed and
+  pass with the routed wires timed. `dkd_dtcm` is routed with no DRC
+  violation and positive hold, but misses setup at WC by 145.8 ps in its
+  run with a 40 ps hold margin and by 154.8 ps with the present 80 ps, on
+  paths from the DMA request inputs through the bank arbitration to the
+  pins of the far macros. The worst path carries 22 to 24 hold buffers
+  (about 740 ps) placed for hold at the macro pins, whose clock arrives
+  about 110 ps after the registers', and one long routed wire of 190 to
+  270 ps. A register on the DMA request at the D-TCM's ports, one cycle
+  more for the DMA port, or clock tree balancing of the macro clock pins
+  would be the fix; neither was tried. `dkd_sched` passed in an earlier
+  run under the check before its correction, its routed database was not
+  kept, and its new run did not finish in time for this release, so it has
+  no figure with the routed wires. Synthesis and layout,
   section Layout, has the figures.
+- Until this release the routed check of `make pnr` timed every routed net
+  with its pin loads alone, because the extracted wires were not read back
+  into the timer. The hold margins of the TCMs (80 ps), the caches' macro
+  pins (80 ps) and the system registers (32 ps) were chosen from those
+  figures. They stay, as they only tighten and the passing runs were made
+  with them, but they cost hold buffers, and whether those blocks pass at
+  the default 8 ps with the wires timed was not tried.
 - The load/store unit, the fetch unit and the pipeline are laid out as their
   submodules. The logic between the submodules of each (about 42,000 cells in
   all) is not in any layout. The operand bypass (`dkd_bypass`) is laid out at
@@ -392,18 +405,18 @@ found by a test, a proof or by reading.
 ## CI stage times
 
 `.ci/run` in a fresh clone of the final RTL, testbench and scripts (later
-commits change only the layout configuration in `syn/` and documents), on an
-8-core machine that ran two layouts at the same time, took 1,709 seconds and
-exited 0.
+commits change only the routed check in `syn/` and documents), restricted to
+four cores (`taskset -c 4-7`, so `nproc` gives 4) on an 8-core machine that
+ran two layouts at the same time, took 1,433 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 15 s | passed |
-| test | 506 s | 198 passed, 0 failed |
-| elab | 22 s | passed, 60,285 cells |
-| coverage | 10 s | 100% of lines, 100% of branches, 13 of 13 cover points |
-| formal | 324 s | every proof passed |
-| mutants | 827 s | 39 killed and 1 waived of 40 rows |
+| lint | 11 s | passed |
+| test | 520 s | 198 passed, 0 failed |
+| elab | 18 s | passed, 60,285 cells |
+| coverage | 9 s | 100% of lines, 100% of branches, 13 of 13 cover points |
+| formal | 206 s | every proof passed |
+| mutants | 666 s | 39 killed and 1 waived of 40 rows |
 
 The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
 2) took 2,882 seconds on an earlier tree with 185 tests, while the other six
