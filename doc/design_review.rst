@@ -110,7 +110,7 @@ that none does yet.
      - A primary takes slot 3 in every packet while a secondary's split packet waits for slot 3, so an interrupt or debug halt of that secondary never takes effect.
      - hang of interrupt entry and debug halt
      - The entry or halt flushes the partly issued packet, which has committed nothing, and the packet is fetched again and issues from its start after MRET or the resume.
-     - ``split_hold_halt``, ``split_hold_irq``, and at random offsets ``randdbg_4``, ``randdbg_25``, ``randdbg_6``, ``randdbg_p3``, ``randdbg_1``
+     - ``split_hold_halt``, ``split_hold_irq``, and at random offsets ``randdbg_4``, ``randdbg_25``, ``randdbg_6``, ``randdbg_7``, ``randdbg_p3``, ``randdbg_1``
    * - R20
      - A load that waits at WB completes in a cycle that neither commits its packet nor flushes the context, and its result goes to the hold registers.
      - none, control logic that no input reaches

@@ -405,7 +405,8 @@ found by a test, a proof or by reading.
 ## CI stage times
 
 `.ci/run` in a fresh clone of the final RTL, testbench and scripts (later
-commits change only the routed check in `syn/` and documents), restricted to
+commits change the routed check in `syn/` and documents, and put `randdbg_7`
+back, which makes 199 tests), restricted to
 four cores (`taskset -c 4-7`, so `nproc` gives 4) on an 8-core machine that
 ran two layouts at the same time, took 1,433 seconds and exited 0.
 
