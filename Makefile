@@ -53,6 +53,14 @@ endef
 VLINT_WAIVERS := $(wildcard dv/lint/*.vlt)
 SLANG_WAIVERS := $(shell test -f dv/lint/slang.txt && grep -v '^\#' dv/lint/slang.txt)
 
+# shipped RTL is kept in the default style of verible-verilog-format (column
+# limit 100, 2-space indent). failsafe_success is turned off because the tool
+# otherwise exits 0 on a file that it cannot read or parse
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_FLAGS := --failsafe_success=false
+RTL_FILES = $(sort $(shell awk 'NF && $$1 !~ /^([-+\#]|\/\/)/ {print $$1}' rtl/*.f) \
+	$(wildcard $(INC)/*.v $(INC)/*.vh))
+
 # programs
 ASM_FLAGS := -march=rv32ima_zicsr_zifencei -mabi=ilp32 -nostdlib -nostartfiles -static \
 	-I$(CASES)/include -Wl,--no-relax -T dv/tests/link.ld
@@ -81,6 +89,21 @@ lint:
 	$(VERILATOR) --lint-only -Wall -I$(INC) $(VLINT_WAIVERS) -f $(TOP_F) --top-module $(TOP)
 	$(SLANG) -I$(INC) -f $(TOP_F) --top $(TOP) -Werror $(SLANG_WAIVERS)
 	@echo "lint: $(TOP) passed verilator -Wall and slang"
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) is not on the PATH"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	[ -n "$(RTL_FILES)" ] || { echo "lint: no RTL files found through rtl/*.f"; exit 1; }; \
+	for file in $(RTL_FILES); do \
+		if [ ! -f "$$file" ]; then \
+			echo "lint: $$file is listed but missing"; status=1; \
+		elif ! $(VERIBLE_FORMAT) $(VERIBLE_FLAGS) "$$file" > $(BUILD)/lint/formatted.v 2> $(BUILD)/lint/format.log; then \
+			echo "lint: $(VERIBLE_FORMAT) failed on $$file"; cat $(BUILD)/lint/format.log; status=1; \
+		elif ! cmp -s $(BUILD)/lint/formatted.v "$$file"; then \
+			echo "lint: $$file is not formatted, run $(VERIBLE_FORMAT) --inplace $$file"; status=1; \
+		fi; \
+	done; \
+	[ $$status -eq 0 ] || exit 1; \
+	echo "lint: $(words $(RTL_FILES)) RTL files unchanged by $(VERIBLE_FORMAT)"
 
 # elaboration checks. opt_clean first removes the unread registers that
 # yosys-slang infers for loop variables of clocked blocks

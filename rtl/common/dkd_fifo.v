@@ -1,6 +1,6 @@
 module dkd_fifo #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 4,
+    parameter integer WIDTH   = 32,
+    parameter integer DEPTH   = 4,
     parameter integer COUNT_W = 3
 ) (
     input  wire               clk,

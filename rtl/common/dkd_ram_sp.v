@@ -1,6 +1,6 @@
 module dkd_ram_sp #(
-    parameter integer DEPTH = 2048,
-    parameter integer WIDTH = 39,
+    parameter integer DEPTH  = 2048,
+    parameter integer WIDTH  = 39,
     parameter integer ADDR_W = 11
 ) (
     input  wire              clk,
@@ -23,14 +23,14 @@ module dkd_ram_sp #(
 
   always @(posedge clk) begin
     if (en) begin
-      tile_sel_reg <= (Tiles > 1) ? addr[ADDR_W-1 -: TileW] : {TileW{1'b0}};
+      tile_sel_reg <= (Tiles > 1) ? addr[ADDR_W-1-:TileW] : {TileW{1'b0}};
     end
   end
 
   genvar tile;
   generate
     for (tile = 0; tile < Tiles; tile = tile + 1) begin : g_tile
-      wire tile_hit = (Tiles == 1) || (addr[ADDR_W-1 -: TileW] == tile);
+      wire tile_hit = (Tiles == 1) || (addr[ADDR_W-1-:TileW] == tile);
       if (WIDTH == 39) begin : g_2048x39
         fakeram7_2048x39 u_macro (
             .clk    (clk),

@@ -147,16 +147,16 @@ module dkd_pipe (
     output wire [                `DKD_NCTX-1:0] trap_event,
 
     // debug run control and triggers
-    input  wire [             `DKD_NCTX-1:0] fe_head_valid,
-    input  wire [             `DKD_NCTX-1:0] fe_head_bp,
-    input  wire [             `DKD_NCTX-1:0] dbg_step,
-    input  wire [             `DKD_NCTX-1:0] dbg_cfg_ebreak,
-    input  wire [             `DKD_NCTX-1:0] dbg_cfg_stepie,
-    output wire [             `DKD_NCTX-1:0] halt_event,
-    output wire [           `DKD_NCTX*3-1:0] halt_code,
-    output wire [             `DKD_NCTX-1:0] ctx_quiet,
-    output wire [             `DKD_NCTX-1:0] trig_skip,
-    output wire [  `DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq,
+    input  wire [           `DKD_NCTX-1:0] fe_head_valid,
+    input  wire [           `DKD_NCTX-1:0] fe_head_bp,
+    input  wire [           `DKD_NCTX-1:0] dbg_step,
+    input  wire [           `DKD_NCTX-1:0] dbg_cfg_ebreak,
+    input  wire [           `DKD_NCTX-1:0] dbg_cfg_stepie,
+    output wire [           `DKD_NCTX-1:0] halt_event,
+    output wire [         `DKD_NCTX*3-1:0] halt_code,
+    output wire [           `DKD_NCTX-1:0] ctx_quiet,
+    output wire [           `DKD_NCTX-1:0] trig_skip,
+    output wire [`DKD_NCTX*`DKD_SEQ_W-1:0] trig_skip_seq,
 
     // debug items of a halted context
     input  wire                  item_valid,

@@ -94,15 +94,17 @@ cores. The code that runs every cycle is compiled at `-O1` (`SIM_OPT`), and the
 constructors and `initial` processes at `-O0`, as the Verification document
 describes under Top-level testbench. Compiles go through `ccache` when it is
 installed. `make lint` runs
-Verilator `-Wall` and slang on the design, and `make elab` checks the Yosys
-elaboration for latches, combinational loops and undriven or multiply driven
-nets. `make formal` fails unless every proof passes or is listed as known in
-`formal/formal.mk`, and under `-j` it runs the
-proof files side by side. `make coverage` builds every testbench with coverage
+Verilator `-Wall` and slang on the design. It also fails on any RTL file
+reached through `rtl/*.f` or in `rtl/include` that `verible-verilog-format`
+would change in its default style (column limit 100), and when the formatter
+is not installed. `make elab` checks the Yosys elaboration for latches,
+combinational loops and undriven or multiply driven nets. `make formal` fails
+unless every proof passes or is listed as known in `formal/formal.mk`, and
+under `-j` it runs the proof files side by side. `make coverage` builds every testbench with coverage
 counters, runs every test and fails below 90% of line or branch points, on an
 unhit cover point or on a shipped RTL file without points. The tools come from
-Debian and the machine image: Verilator 5.052, slang, Yosys, SymbiYosys with
-ABC and Boolector, `gcc-riscv64-unknown-elf`, QEMU and ccache.
+Debian and the machine image: Verilator 5.052, slang, Verible, Yosys,
+SymbiYosys with ABC and Boolector, `gcc-riscv64-unknown-elf`, QEMU and ccache.
 
 CI runs `bash .ci/run` in a fresh clone. It installs its Debian packages, then
 runs six stages with make's `-j` at the number of cores, and ends with the
@@ -113,7 +115,7 @@ The mutant stage runs one row per core, the top-level rows first.
 
 | Stage | Command | Work |
 | --- | --- | --- |
-| lint | `make lint` | Verilator `-Wall` and slang |
+| lint | `make lint` | Verilator `-Wall`, slang and the Verible format check |
 | test | `make COVERAGE=1 test` | every test on the builds with coverage counters |
 | elab | `make elab` | Yosys elaboration checks |
 | coverage | `make COVERAGE=1 coverage` | figures of the test stage's counts against the targets |
@@ -405,10 +407,11 @@ found by a test, a proof or by reading.
 ## CI stage times
 
 `.ci/run` in a fresh clone of the final RTL, testbench and scripts (later
-commits change the routed check in `syn/` and documents, and put `randdbg_7`
-back, which makes 199 tests), restricted to
-four cores (`taskset -c 4-7`, so `nproc` gives 4) on an 8-core machine that
-ran two layouts at the same time, took 1,433 seconds and exited 0.
+commits change the routed check in `syn/` and documents, put `randdbg_7`
+back, which makes 199 tests, add the format check to `make lint` and change
+only the whitespace of three RTL files), restricted to four cores
+(`taskset -c 4-7`, so `nproc` gives 4) on an 8-core machine that ran two
+layouts at the same time, took 1,433 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
