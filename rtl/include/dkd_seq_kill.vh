@@ -6,6 +6,7 @@ function automatic killed;
   input [`DKD_NCTX-1:0] kill_young;
   input [`DKD_NCTX*`DKD_SEQ_W-1:0] kill_seq;
   begin
-    killed = kill_all[ctx] || (kill_young[ctx] && younger(seq, kill_seq[ctx*`DKD_SEQ_W+:`DKD_SEQ_W]));
+    killed = kill_all[ctx] ||
+        (kill_young[ctx] && younger(seq, kill_seq[ctx*`DKD_SEQ_W+:`DKD_SEQ_W]));
   end
 endfunction
