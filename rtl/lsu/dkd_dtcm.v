@@ -36,7 +36,12 @@ module dkd_dtcm (
     input  wire [            31:0] dtcm_dma_wdata,
     input  wire [             3:0] dtcm_dma_wstrb,
     output wire                    dtcm_dma_rvalid,
-    output wire [            31:0] dtcm_dma_rdata
+    output wire [            31:0] dtcm_dma_rdata,
+    output wire                    dtcm_dma_wdone,
+
+    // dma write reaching its bank, for the reservations
+    output wire                    dma_bank_write,
+    output wire [`DKD_DTCM_AW-1:4] dma_bank_index
 );
 
   localparam integer Ctx = `DKD_NCTX;
@@ -113,13 +118,91 @@ module dkd_dtcm (
     end
   endgenerate
 
+  integer c;
+  integer k;
+
   // request decode
   wire [BankW-1:0] ld_bank = ld_addr[BankW+1:2];
   wire [IndexW-1:0] ld_index = ld_addr[`DKD_DTCM_AW-1:BankW+2];
   wire [BankW-1:0] rl_bank = rl_addr[BankW+1:2];
   wire [IndexW-1:0] rl_index = rl_addr[`DKD_DTCM_AW-1:BankW+2];
-  wire [BankW-1:0] dma_bank = dtcm_dma_addr[BankW+1:2];
-  wire [IndexW-1:0] dma_index = dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
+
+  // dma request register and skid register
+  // The dma request is registered before the bank arbitration, because the
+  // slave's request path through the arbitration to the far bank macros did
+  // not close at 400 MHz. The skid register keeps the grant off the arbitration
+  // and still takes one word per cycle while the request register drains.
+  reg dma_valid_reg;
+  reg dma_we_reg;
+  reg dma_full_reg;
+  reg [Banks-1:0] dma_sel_reg;
+  reg [IndexW-1:0] dma_index_reg;
+  reg [DataW-1:0] dma_wdata_reg;
+  reg [3:0] dma_wstrb_reg;
+  reg skid_valid_reg;
+  reg skid_we_reg;
+  reg skid_full_reg;
+  reg [Banks-1:0] skid_sel_reg;
+  reg [IndexW-1:0] skid_index_reg;
+  reg [DataW-1:0] skid_wdata_reg;
+  reg [3:0] skid_wstrb_reg;
+
+  wire [Banks-1:0] port_sel = {{(Banks - 1) {1'b0}}, 1'b1} << dtcm_dma_addr[BankW+1:2];
+  wire port_full = dtcm_dma_wstrb == FullStrb;
+  wire dma_finish;
+  wire dma_free = ~dma_valid_reg | dma_finish;
+
+  assign dtcm_dma_gnt = rst_n & dtcm_dma_req & ~skid_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else begin
+      if (dma_free) begin
+        dma_valid_reg <= skid_valid_reg | dtcm_dma_gnt;
+      end
+      skid_valid_reg <= ~dma_free & (skid_valid_reg | dtcm_dma_gnt);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dtcm_dma_gnt) begin
+      skid_we_reg    <= dtcm_dma_we;
+      skid_full_reg  <= port_full;
+      skid_sel_reg   <= port_sel;
+      skid_index_reg <= dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
+      skid_wdata_reg <= dtcm_dma_wdata;
+      skid_wstrb_reg <= dtcm_dma_wstrb;
+    end
+    if (dma_free && skid_valid_reg) begin
+      dma_we_reg    <= skid_we_reg;
+      dma_full_reg  <= skid_full_reg;
+      dma_sel_reg   <= skid_sel_reg;
+      dma_index_reg <= skid_index_reg;
+      dma_wdata_reg <= skid_wdata_reg;
+      dma_wstrb_reg <= skid_wstrb_reg;
+    end else if (dma_free && dtcm_dma_gnt) begin
+      dma_we_reg    <= dtcm_dma_we;
+      dma_full_reg  <= port_full;
+      dma_sel_reg   <= port_sel;
+      dma_index_reg <= dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
+      dma_wdata_reg <= dtcm_dma_wdata;
+      dma_wstrb_reg <= dtcm_dma_wstrb;
+    end
+  end
+
+  // word of the dma bank, one-hot select
+  reg [DataW-1:0] dma_bank_word;
+
+  always @* begin
+    dma_bank_word = {DataW{1'b0}};
+    for (k = 0; k < Banks; k = k + 1) begin
+      if (dma_sel_reg[k]) begin
+        dma_bank_word = dma_bank_word | bank_word[k*DataW+:DataW];
+      end
+    end
+  end
 
   wire [Ctx-1:0] primary_mask = primary_valid ? ({{(Ctx - 1) {1'b0}}, 1'b1} << primary_ctx) : {Ctx{1'b0}};
 
@@ -136,8 +219,6 @@ module dkd_dtcm (
   reg [Ctx*IndexW-1:0] wr_index;
   reg [Ctx-1:0] wr_write_phase;
   reg [Ctx*DataW-1:0] wr_merged;
-  integer c;
-
   always @* begin
     for (c = 0; c < Ctx; c = c + 1) begin
       wr_bank[c*BankW+:BankW] = wr_addr[c*WordW+:BankW];
@@ -154,16 +235,14 @@ module dkd_dtcm (
     end
   end
 
-  wire dma_write_phase = dtcm_dma_we & ((dtcm_dma_wstrb == FullStrb) | dma_have_reg | dma_rdpend_reg);
+  wire dma_write_phase = dma_we_reg & (dma_full_reg | dma_have_reg | dma_rdpend_reg);
   wire [DataW-1:0] dma_merged = merge_bytes(
-      dma_rdpend_reg ? bank_word[dma_bank*DataW+:DataW] : dma_word_reg,
-      dtcm_dma_wdata,
-      dtcm_dma_wstrb
+      dma_rdpend_reg ? dma_bank_word : dma_word_reg, dma_wdata_reg, dma_wstrb_reg
   );
 
   // bank arbitration
-  // requests are masked in reset because the requesters' registers are unknown
-  // until the first clock edge, and a stray write would corrupt the ram
+  // requests are masked in reset because the registers are unknown until the
+  // first clock edge, and a stray write would corrupt the ram
   reg [Banks-1:0] dma_turn_reg;
   reg [Banks-1:0] drain_turn_reg;
   reg [Banks*CtxW-1:0] rr_ptr_reg;
@@ -182,7 +261,6 @@ module dkd_dtcm (
   reg sec_load_req;
   reg [Banks-1:0] drain_contend;
   reg [Ctx-1:0] hold_wr_req;
-  integer k;
 
   always @* begin
     grant_ld = {Banks{1'b0}};
@@ -198,7 +276,7 @@ module dkd_dtcm (
       sec_wr_req = bank_wr_req & ~primary_mask;
       bank_ld_req = rst_n & ld_valid & (ld_bank == k[BankW-1:0]);
       bank_rl_req = rst_n & rl_valid & (rl_bank == k[BankW-1:0]);
-      bank_dma_req = rst_n & dtcm_dma_req & (dma_bank == k[BankW-1:0]);
+      bank_dma_req = rst_n & dma_valid_reg & dma_sel_reg[k];
       // the primary's requests win first, so sec_req counts only secondaries
       sec_load_req = bank_rl_req | bank_ld_req;
       sec_req = sec_load_req | (sec_wr_req != {Ctx{1'b0}});
@@ -206,7 +284,7 @@ module dkd_dtcm (
       // its word, so a dma stream to one word cannot restart it again
       for (c = 0; c < Ctx; c = c + 1) begin
         hold_wr_req[c] = sec_wr_req[c] & wr_restart_reg[c] & (wr_have_reg[c] | wr_rdpend_reg[c]) &
-            bank_dma_req & dtcm_dma_we & (dma_index == wr_index[c*IndexW+:IndexW]);
+            bank_dma_req & dma_we_reg & (dma_index_reg == wr_index[c*IndexW+:IndexW]);
       end
 
       if (bank_ld_req && ld_primary) begin
@@ -253,7 +331,7 @@ module dkd_dtcm (
       end else if (grant_dma[k]) begin
         ram_en[k] = 1'b1;
         ram_we[k] = dma_write_phase;
-        ram_addr[k*IndexW+:IndexW] = dma_index;
+        ram_addr[k*IndexW+:IndexW] = dma_index_reg;
         ram_wdata[k*DataW+:DataW] = dma_merged;
       end else begin
         for (c = 0; c < Ctx; c = c + 1) begin
@@ -282,11 +360,18 @@ module dkd_dtcm (
           (ram_addr[wr_bank[c*BankW+:BankW]*IndexW+:IndexW] == wr_index[c*IndexW+:IndexW]);
       wr_dma_clobber[c] = wr_clobber[c] & grant_dma[wr_bank[c*BankW+:BankW]];
     end
-    dma_clobber = ram_we[dma_bank] & (ram_addr[dma_bank*IndexW+:IndexW] == dma_index);
+    dma_clobber = 1'b0;
+    for (k = 0; k < Banks; k = k + 1) begin
+      if (dma_sel_reg[k] && ram_we[k] && (ram_addr[k*IndexW+:IndexW] == dma_index_reg)) begin
+        dma_clobber = 1'b1;
+      end
+    end
   end
 
-  wire dma_granted = grant_dma[dma_bank];
-  assign dtcm_dma_gnt = dma_granted & (~dtcm_dma_we | dma_write_phase);
+  wire dma_granted = |grant_dma;
+  assign dma_finish = dma_granted & (~dma_we_reg | dma_write_phase);
+  assign dma_bank_write = dma_finish & dma_we_reg;
+  assign dma_bank_index = dma_index_reg;
   assign ld_gnt = grant_ld[ld_bank];
   assign rl_gnt = grant_rl[rl_bank];
 
@@ -314,7 +399,7 @@ module dkd_dtcm (
           end
         end
       end
-      if (!dtcm_dma_req || dtcm_dma_gnt) begin
+      if (dma_free) begin
         dma_have_reg   <= 1'b0;
         dma_rdpend_reg <= 1'b0;
       end else begin
@@ -331,7 +416,7 @@ module dkd_dtcm (
       end
     end
     if (dma_rdpend_reg) begin
-      dma_word_reg <= bank_word[dma_bank*DataW+:DataW];
+      dma_word_reg <= dma_bank_word;
     end
   end
 
@@ -362,26 +447,40 @@ module dkd_dtcm (
   // read data routing
   reg [BankW-1:0] ld_bank_reg;
   reg [BankW-1:0] rl_bank_reg;
-  reg [BankW-1:0] dma_bank_reg;
+  reg [Banks-1:0] dma_answer_sel_reg;
   reg dma_rvalid_reg;
+  reg dma_wdone_reg;
+  reg [DataW-1:0] dma_rdata;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dma_rvalid_reg <= 1'b0;
+      dma_wdone_reg  <= 1'b0;
     end else begin
-      dma_rvalid_reg <= dtcm_dma_gnt & ~dtcm_dma_we;
+      dma_rvalid_reg <= dma_finish & ~dma_we_reg;
+      dma_wdone_reg  <= dma_finish & dma_we_reg;
     end
   end
 
   always @(posedge clk) begin
-    ld_bank_reg  <= ld_bank;
-    rl_bank_reg  <= rl_bank;
-    dma_bank_reg <= dma_bank;
+    ld_bank_reg <= ld_bank;
+    rl_bank_reg <= rl_bank;
+    dma_answer_sel_reg <= dma_sel_reg;
+  end
+
+  always @* begin
+    dma_rdata = {DataW{1'b0}};
+    for (k = 0; k < Banks; k = k + 1) begin
+      if (dma_answer_sel_reg[k]) begin
+        dma_rdata = dma_rdata | bank_word[k*DataW+:DataW];
+      end
+    end
   end
 
   assign ld_rdata = bank_word[ld_bank_reg*DataW+:DataW];
   assign rl_rdata = bank_word[rl_bank_reg*DataW+:DataW];
   assign dtcm_dma_rvalid = dma_rvalid_reg;
-  assign dtcm_dma_rdata = bank_word[dma_bank_reg*DataW+:DataW];
+  assign dtcm_dma_rdata = dma_rdata;
+  assign dtcm_dma_wdone = dma_wdone_reg;
 
 endmodule

@@ -104,6 +104,7 @@ module dkd_lsu (
     input  wire [             3:0] dtcm_dma_wstrb,
     output wire                    dtcm_dma_rvalid,
     output wire [            31:0] dtcm_dma_rdata,
+    output wire                    dtcm_dma_wdone,
 
     // d-cache refills and write-backs
     output wire         dc_rd_valid,
@@ -460,6 +461,9 @@ module dkd_lsu (
     end
   end
 
+  wire             dma_bank_write;
+  wire [TcmAw-1:4] dma_bank_index;
+
   dkd_dtcm u_dtcm (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -487,7 +491,10 @@ module dkd_lsu (
       .dtcm_dma_wdata (dtcm_dma_wdata),
       .dtcm_dma_wstrb (dtcm_dma_wstrb),
       .dtcm_dma_rvalid(dtcm_dma_rvalid),
-      .dtcm_dma_rdata (dtcm_dma_rdata)
+      .dtcm_dma_rdata (dtcm_dma_rdata),
+      .dtcm_dma_wdone (dtcm_dma_wdone),
+      .dma_bank_write (dma_bank_write),
+      .dma_bank_index (dma_bank_index)
   );
 
   // reservations
@@ -522,8 +529,8 @@ module dkd_lsu (
       .fl_kill_young(fl_kill_young),
       .fl_seq       (fl_seq),
       .resv_drop    (resv_drop),
-      .dma_write    (dtcm_dma_gnt & dtcm_dma_we),
-      .dma_index    (dtcm_dma_addr[TcmAw-1:4]),
+      .dma_write    (dma_bank_write),
+      .dma_index    (dma_bank_index),
       .wr_done      (wr_done),
       .wr_index     (wr_index),
       .cw_valid     (cw_valid),

@@ -230,6 +230,7 @@ module dkd_top (
   wire [                                3:0] dtcm_dma_wstrb;
   wire                                       dtcm_dma_rvalid;
   wire [                               31:0] dtcm_dma_rdata;
+  wire                                       dtcm_dma_wdone;
 
   // scheduler, interrupts and debug
   wire [           `DKD_NCTX*`DKD_CST_W-1:0] ctx_state;
@@ -672,6 +673,7 @@ module dkd_top (
       .dtcm_dma_wstrb   (dtcm_dma_wstrb),
       .dtcm_dma_rvalid  (dtcm_dma_rvalid),
       .dtcm_dma_rdata   (dtcm_dma_rdata),
+      .dtcm_dma_wdone   (dtcm_dma_wdone),
       .buserr_set       (buserr_set),
       .buserr_ctx       (buserr_ctx),
       .dc_rd_valid      (dc_rd_valid),
