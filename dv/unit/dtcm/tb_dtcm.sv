@@ -10,6 +10,7 @@ module tb_dtcm;
   localparam int WaitLimit = 400;
   localparam int DrainTurnLimit = 60;
   localparam int DmaStreamLimit = 12;
+  localparam int DmaOutstanding = 3;
   localparam int WatchdogCycles = 400000;
 
   logic clk = 1'b0;
@@ -42,6 +43,9 @@ module tb_dtcm;
   logic [3:0] dma_wstrb;
   logic dma_rvalid;
   logic [31:0] dma_rdata;
+  logic dma_wdone;
+  logic dma_bank_write;
+  logic [WordW-3:0] dma_bank_index;
 
   dkd_dtcm u_dut (
       .clk            (clk),
@@ -70,7 +74,10 @@ module tb_dtcm;
       .dtcm_dma_wdata (dma_wdata),
       .dtcm_dma_wstrb (dma_wstrb),
       .dtcm_dma_rvalid(dma_rvalid),
-      .dtcm_dma_rdata (dma_rdata)
+      .dtcm_dma_rdata (dma_rdata),
+      .dtcm_dma_wdone (dma_wdone),
+      .dma_bank_write (dma_bank_write),
+      .dma_bank_index (dma_bank_index)
   );
 
   // behavioural memory, written in the cycle a write is performed
@@ -114,6 +121,27 @@ module tb_dtcm;
     return a[1:0];
   endfunction
 
+  function automatic logic [31:0] ram_word(logic [WordW-1:0] a);
+    logic [WordW-3:0] index = a[WordW-1:2];
+    case (a[1:0])
+      2'd0: return u_dut.g_bank[0].u_ram.mem[index][31:0];
+      2'd1: return u_dut.g_bank[1].u_ram.mem[index][31:0];
+      2'd2: return u_dut.g_bank[2].u_ram.mem[index][31:0];
+      default: return u_dut.g_bank[3].u_ram.mem[index][31:0];
+    endcase
+  endfunction
+
+  // dma accesses accepted and not yet answered, oldest first
+  typedef struct {
+    bit we;
+    logic [WordW-1:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    int unsigned accepted;
+    bit free_bank;
+  } dma_access_t;
+  dma_access_t dma_queue[$];
+
   // test control
   typedef enum int {
     ModeIdle,
@@ -140,11 +168,10 @@ module tb_dtcm;
   logic [31:0] ld_expect_data;
   bit rl_expect = 0;
   logic [31:0] rl_expect_data;
-  bit dma_expect = 0;
-  logic [31:0] dma_expect_data;
   int unsigned wr_wait[Ctx];
   int unsigned wr_free[Ctx];
   int unsigned dma_wait;
+  int unsigned dma_port_wait;
   int unsigned rl_wait;
   int unsigned checks = 0;
   int unsigned sub_word_drains = 0;
@@ -155,16 +182,78 @@ module tb_dtcm;
   bit check_dma_turn = 0;
   int unsigned dma_blocked = 0;
   int unsigned dma_over_loads = 0;
+  bit check_dma_stream = 0;
+  bit rst_n_last = 0;
+  int unsigned reset_edges = 0;
+  bit bank_write_last = 0;
+  logic [WordW-3:0] bank_index_last;
+  int unsigned dma_reads = 0;
+  int unsigned dma_writes = 0;
+  int unsigned skid_full_cycles = 0;
+  int unsigned dma_most_outstanding = 0;
 
   function automatic logic [31:0] model_read(logic [WordW-1:0] a);
     if (!model.exists(a)) $fatal(1, "model read of an uninitialised word %h", a);
     return model[a];
   endfunction
 
+  // the answer of the oldest dma access. A read is compared with the model
+  // before this cycle's writes, which is the word the bank held when the
+  // read was performed one cycle earlier
+  task automatic dma_answer();
+    dma_access_t head;
+    int unsigned latency;
+    int unsigned need;
+    if (dma_rvalid && dma_wdone) $fatal(1, "dma rvalid and wdone in the same cycle");
+    if (bank_write_last && !dma_wdone) $fatal(1, "dma write in its bank without a wdone");
+    if (!dma_rvalid && !dma_wdone) return;
+    if (dma_queue.size() == 0) $fatal(1, "dma answer without an outstanding access");
+    head = dma_queue.pop_front();
+    if (head.we != dma_wdone)
+      $fatal(1, "dma %s answered for the oldest access, a %s of %h",
+             dma_wdone ? "wdone" : "rvalid", head.we ? "write" : "read", head.addr);
+    latency = cycle - head.accepted;
+    need = (head.we && head.strb != 4'hF) ? 3 : 2;
+    if (latency < need)
+      $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected",
+             head.we ? "write" : "read", head.addr, latency, need);
+    if (head.free_bank && latency != 2)
+      $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected 2", head.addr,
+             latency);
+    if (head.we) begin
+      if (!bank_write_last || bank_index_last != head.addr[WordW-1:2])
+        $fatal(1, "dma wdone of %h without its write in the bank one cycle earlier", head.addr);
+      model[head.addr] = head.strb == 4'hF ? head.data : merge(model_read(head.addr), head.data, head.strb);
+      if (ram_word(head.addr) !== model[head.addr])
+        $fatal(1, "dma wdone of %h while its bank holds %h, expected %h", head.addr,
+               ram_word(head.addr), model[head.addr]);
+      if (head.strb != 4'hF) dma_partials++;
+      dma_writes++;
+    end else begin
+      if (dma_rdata !== model_read(head.addr))
+        $fatal(1, "dma data %h of %h, expected %h", dma_rdata, head.addr, model_read(head.addr));
+      dma_reads++;
+    end
+    checks++;
+  endtask
+
   // monitor and model
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog expired");
+
+    // an access performed in the last cycle before a reset is still answered
+    // in the first cycle of the reset. The answer registers hold no value
+    // before the first reset edge
+    if (dma_queue.size() + (rst_n && dma_gnt) > DmaOutstanding)
+      $fatal(1, "more than %0d dma accesses outstanding", DmaOutstanding);
+    if (rst_n || rst_n_last) dma_answer();
+    else if (reset_edges != 0 && (dma_rvalid || dma_wdone)) $fatal(1, "dma answer during reset");
+    rst_n_last = rst_n;
+    reset_edges = rst_n ? 0 : reset_edges + 1;
+    bank_write_last = dma_bank_write;
+    bank_index_last = dma_bank_index;
+
     if (rst_n) begin
       // read data one cycle after the grant
       if (ld_expect) begin
@@ -177,21 +266,12 @@ module tb_dtcm;
           $fatal(1, "retry data %h, expected %h", rl_rdata, rl_expect_data);
         checks++;
       end
-      if (dma_rvalid !== dma_expect)
-        $fatal(1, "dma rvalid %b, expected %b", dma_rvalid, dma_expect);
-      if (dma_expect) begin
-        if (dma_rdata !== dma_expect_data)
-          $fatal(1, "dma data %h, expected %h", dma_rdata, dma_expect_data);
-        checks++;
-      end
 
       // reads sample the model before this cycle's writes
       ld_expect = ld_valid && ld_gnt;
       if (ld_expect) ld_expect_data = model_read(ld_addr);
       rl_expect = rl_valid && rl_gnt;
       if (rl_expect) rl_expect_data = model_read(rl_addr);
-      dma_expect = dma_req && dma_gnt && !dma_we;
-      if (dma_expect) dma_expect_data = model_read(dma_addr);
 
       // the primary load always gets its bank
       if (ld_valid && ld_primary && !ld_gnt) $fatal(1, "primary load lost its bank");
@@ -233,37 +313,44 @@ module tb_dtcm;
           wr_free[c]   = 0;
         end
       end
+
+      // the port accepts whenever fewer than two accesses wait to be
+      // performed, whatever the banks are doing
+      if (dma_gnt && !dma_req) $fatal(1, "dma grant without a request");
+      if (dma_gnt !== (dma_req && dma_queue.size() < 2))
+        $fatal(1, "dma grant %b with %0d accesses waiting for a bank", dma_gnt, dma_queue.size());
+      if (dma_queue.size() == 2) skid_full_cycles++;
       if (dma_req) begin
+        dma_port_wait++;
+        if (dma_port_wait > max_wait_limit) $fatal(1, "dma port blocked for %0d cycles", dma_port_wait);
+      end
+      if (dma_req && dma_gnt) begin
+        dma_queue.push_back('{dma_we, dma_addr, dma_wdata, dma_wstrb, cycle, check_dma_stream});
+        if (dma_queue.size() + (dma_rvalid || dma_wdone) > dma_most_outstanding)
+          dma_most_outstanding = dma_queue.size() + (dma_rvalid || dma_wdone);
+        dma_active = 1'b0;
+        dma_port_wait = 0;
+      end
+
+      // the access in the request register
+      if (u_dut.dma_valid_reg) begin
         dma_wait++;
         if (dma_wait > max_wait_limit) $fatal(1, "dma starved for %0d cycles", dma_wait);
       end
+      if (u_dut.dma_finish) dma_wait = 0;
+
       // a full-word dma access waits at most one cycle behind the secondaries,
       // and one more behind a restarted read-modify-write of its word
-      if (check_dma_turn && dma_req && !dma_gnt) begin
+      if (check_dma_turn && u_dut.dma_valid_reg && u_dut.grant_dma == '0) begin
         dma_blocked++;
         if (dma_blocked > 2) $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
       end else begin
         dma_blocked = 0;
       end
-      if (dma_req && dma_gnt && ((ld_valid && !ld_primary && bank_of(
-              ld_addr
-          ) == bank_of(
-              dma_addr
-          )) || (rl_valid && !rl_primary && bank_of(
-              rl_addr
-          ) == bank_of(
-              dma_addr
-          ))))
+      if ((ld_valid && !ld_primary && u_dut.grant_dma[bank_of(ld_addr)]) ||
+          (rl_valid && !rl_primary && u_dut.grant_dma[bank_of(rl_addr)]))
         dma_over_loads++;
-      if (dma_req && dma_gnt) begin
-        if (dma_we) begin
-          model[dma_addr] = dma_wstrb == 4'hF ? dma_wdata :
-              merge(model_read(dma_addr), dma_wdata, dma_wstrb);
-          if (dma_wstrb != 4'hF) dma_partials++;
-        end
-        dma_active = 1'b0;
-        dma_wait   = 0;
-      end
+
       if (rl_valid) begin
         rl_wait++;
         if (rl_wait > max_wait_limit) $fatal(1, "retry load starved");
@@ -273,11 +360,15 @@ module tb_dtcm;
         rl_wait   = 0;
       end
     end else begin
-      // nothing is granted or written in reset
+      // nothing is granted or written in reset, and accesses still waiting
+      // in the d-tcm are dropped
       if (ld_gnt || rl_gnt || wr_done != '0 || dma_gnt) $fatal(1, "access granted during reset");
-      ld_expect  = 0;
-      rl_expect  = 0;
-      dma_expect = 0;
+      if (dma_bank_write) $fatal(1, "dma write in a bank during reset");
+      ld_expect = 0;
+      rl_expect = 0;
+      dma_queue.delete();
+      dma_wait = 0;
+      dma_port_wait = 0;
     end
   end
 
@@ -316,7 +407,7 @@ module tb_dtcm;
         dma_addr <= hot_addr($urandom % HotWords);
         dma_wdata <= $urandom;
         dma_wstrb <= gen_dma_partial ? random_strb(1) : 4'hF;
-        dma_wait = 0;
+        dma_port_wait = 0;
       end
       dma_req <= dma_active;
     end else if (mode == ModeIdle) begin
@@ -330,7 +421,7 @@ module tb_dtcm;
   task automatic wait_quiet();
     int unsigned n = 0;
     mode = ModeIdle;
-    while (rl_active || wr_active != '0 || dma_active) begin
+    while (rl_active || wr_active != '0 || dma_active || dma_queue.size() != 0) begin
       @(posedge clk);
       n++;
       if (n > 10000) $fatal(1, "requests did not complete");
@@ -354,8 +445,7 @@ module tb_dtcm;
 
   task automatic sweep_check();
     for (int id = 0; id < HotWords; id++) dma_access(0, hot_addr(id), 32'd0, 4'd0);
-    @(negedge clk);
-    @(negedge clk);
+    wait_quiet();
   endtask
 
   task automatic random_phase(int unsigned cycles, logic [1:0] pctx, bit pvalid);
@@ -429,14 +519,14 @@ module tb_dtcm;
       wr_valid <= 4'b0010;
       wr_wait[1] = 0;
     end
-    while (wr_active[1] || dma_active) begin
+    while (wr_active[1] || dma_active || u_dut.dma_valid_reg) begin
       ld_valid <= 1'(cycle % 2 == 0);
       ld_primary <= 1'b1;
       ld_addr <= load_addr;
       @(negedge clk);
       wr_valid <= wr_active;
       dma_req  <= dma_active;
-      span++;
+      if (!use_dma || u_dut.dma_valid_reg) span++;
       if (span > bound)
         $fatal(1, "read-modify-write starved under primary loads (%0d cycles)", span);
     end
@@ -471,7 +561,9 @@ module tb_dtcm;
         end
       end
       wr_valid <= wr_active;
-      if (!dma_active) begin
+      // the next dma access waits for an empty request register, so dma
+      // takes at most two of three cycles of the bank and DrainTurnLimit holds
+      if (!dma_active && !u_dut.dma_valid_reg) begin
         dma_active = 1'b1;
         dma_we <= 1'($urandom % 2);
         dma_addr <= hot_in_bank(2);
@@ -524,6 +616,88 @@ module tb_dtcm;
     mode = ModeIdle;
   endtask
 
+  // a stream of full words to banks without core traffic is taken one word
+  // per cycle, while the core keeps another bank busy
+  task automatic dma_burst_round(int unsigned words, bit core_traffic);
+    int unsigned busy_bank;
+    busy_bank = $urandom % Banks;
+    @(negedge clk);
+    mode = ModeDirected;
+    check_dma_stream = 1;
+    for (int n = 0; n < words; n++) begin
+      int unsigned bank;
+      do bank = $urandom % Banks; while (core_traffic && bank == busy_bank);
+      dma_active = 1'b1;
+      dma_we <= 1'($urandom % 2);
+      dma_addr <= hot_in_bank(bank);
+      dma_wdata <= $urandom;
+      dma_wstrb <= 4'hF;
+      dma_req <= 1'b1;
+
+      // core traffic on the busy bank only
+      ld_valid <= core_traffic && ($urandom % 4 != 0);
+      ld_primary <= 1'($urandom % 2);
+      ld_addr <= hot_in_bank(busy_bank);
+      for (int c = 0; c < Ctx; c++) begin
+        if (core_traffic && !wr_active[c] && ($urandom % 100) < new_req_pct) begin
+          wr_active[c] = 1'b1;
+          wr_addr[c*WordW+:WordW] <= hot_in_bank(busy_bank);
+          wr_data[c*32+:32] <= $urandom;
+          wr_strb[c*4+:4] <= random_strb(1);
+          wr_wait[c] = 0;
+          wr_free[c] = 0;
+        end
+      end
+      wr_valid <= wr_active;
+
+      @(negedge clk);
+      if (dma_active) $fatal(1, "dma word %0d of a stream to free banks not accepted at once", n);
+    end
+    dma_req <= 1'b0;
+    ld_valid <= 1'b0;
+    check_dma_stream = 0;
+    wait_quiet();
+  endtask
+
+  // the port keeps taking words while the primary holds the bank of the
+  // request register, until the skid register is full
+  task automatic dma_skid_round(int unsigned hold);
+    int unsigned bank;
+    int unsigned accepted = 0;
+    int unsigned span = 0;
+    bank = $urandom % Banks;
+    @(negedge clk);
+    mode = ModeDirected;
+    for (int n = 0; n < hold; n++) begin
+      if (!dma_active) begin
+        dma_active = 1'b1;
+        dma_we <= 1'($urandom % 2);
+        dma_addr <= hot_in_bank(bank);
+        dma_wdata <= $urandom;
+        dma_wstrb <= random_strb(1);
+      end
+      dma_req <= 1'b1;
+      ld_valid <= 1'b1;
+      ld_primary <= 1'b1;
+      ld_addr <= hot_in_bank(bank);
+      @(negedge clk);
+      if (!dma_active) accepted++;
+      if (dma_rvalid || dma_wdone) $fatal(1, "dma answered while the primary holds its bank");
+    end
+    if (accepted != 2)
+      $fatal(1, "dma port took %0d words while the primary held their bank, expected 2", accepted);
+
+    // the waiting words go through once the bank is released
+    ld_valid <= 1'b0;
+    while (dma_active || dma_queue.size() != 0) begin
+      @(negedge clk);
+      dma_req <= dma_active;
+      span++;
+      if (span > 10) $fatal(1, "dma words not answered %0d cycles after the bank was released", span);
+    end
+    mode = ModeIdle;
+  endtask
+
   // reset in mid-traffic with the requests still asserted, then an access
   // in the first cycle after reset
   task automatic reset_phase(int unsigned cycles);
@@ -542,6 +716,7 @@ module tb_dtcm;
       wr_free[c] = 0;
     end
     dma_wait = 0;
+    dma_port_wait = 0;
     rl_wait = 0;
     rst_n = 1'b1;
     rl_valid <= 1'b0;
@@ -583,6 +758,7 @@ module tb_dtcm;
       wr_free[c] = 0;
     end
     dma_wait = 0;
+    dma_port_wait = 0;
     rl_wait  = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -644,11 +820,25 @@ module tb_dtcm;
     end
     sweep_check();
 
+    // dma streams to free banks, alone and beside core traffic
+    for (int n = 0; n < 40; n++) begin
+      dma_burst_round(8 + $urandom % 24, n % 2 == 1);
+      dma_skid_round(3 + $urandom % 6);
+      wait_quiet();
+    end
+    sweep_check();
+
     if (sub_word_drains == 0 || dma_partials == 0 || secondary_load_losses == 0 || dma_over_loads == 0)
       $fatal(1, "traffic did not reach the read-modify-write and conflict cases");
+    if (skid_full_cycles == 0 || dma_most_outstanding != DmaOutstanding)
+      $fatal(1, "dma traffic did not fill the skid register (%0d cycles, at most %0d outstanding)",
+             skid_full_cycles, dma_most_outstanding);
     $display("checks %0d, sub-word drains %0d, partial dma writes %0d, secondary load losses %0d",
              checks, sub_word_drains, dma_partials, secondary_load_losses);
-    $display("dma grants over secondary loads %0d", dma_over_loads);
+    $display("dma reads %0d, dma writes %0d, dma grants over secondary loads %0d", dma_reads,
+             dma_writes, dma_over_loads);
+    $display("skid register full for %0d cycles, at most %0d dma accesses outstanding",
+             skid_full_cycles, dma_most_outstanding);
     $display("TEST PASSED");
     $finish;
   end
