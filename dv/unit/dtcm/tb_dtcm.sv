@@ -204,19 +204,21 @@ module tb_dtcm;
     dma_access_t head;
     int unsigned latency;
     int unsigned need;
+    string kind;
     if (dma_rvalid && dma_wdone) $fatal(1, "dma rvalid and wdone in the same cycle");
     if (bank_write_last && !dma_wdone) $fatal(1, "dma write in its bank without a wdone");
     if (!dma_rvalid && !dma_wdone) return;
     if (dma_queue.size() == 0) $fatal(1, "dma answer without an outstanding access");
     head = dma_queue.pop_front();
+    kind = head.we ? "write" : "read";
     if (head.we != dma_wdone)
-      $fatal(1, "dma %s answered for the oldest access, a %s of %h",
-             dma_wdone ? "wdone" : "rvalid", head.we ? "write" : "read", head.addr);
+      $fatal(1, "dma answer %b%b for the oldest access, a %s of %h (rvalid, wdone)", dma_rvalid,
+             dma_wdone, kind, head.addr);
     latency = cycle - head.accepted;
     need = (head.we && head.strb != 4'hF) ? 3 : 2;
     if (latency < need)
-      $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected",
-             head.we ? "write" : "read", head.addr, latency, need);
+      $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected", kind,
+             head.addr, latency, need);
     if (head.free_bank && latency != 2)
       $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected 2", head.addr,
              latency);
