@@ -58,11 +58,9 @@ module dkd_axi_slave (
     output wire [`DKD_DTCM_AW-1:2] dtcm_dma_addr,
     output wire [   `DKD_XLEN-1:0] dtcm_dma_wdata,
     output wire [             3:0] dtcm_dma_wstrb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // read data is taken one cycle after the grant, the checker compares rvalid
     input  wire                    dtcm_dma_rvalid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [   `DKD_XLEN-1:0] dtcm_dma_rdata,
+    input  wire                    dtcm_dma_wdone,
 
     // debug words, ahead of the bursts
     input  wire                    dbg_req,
@@ -72,6 +70,7 @@ module dkd_axi_slave (
     input  wire [   `DKD_XLEN-1:0] dbg_wdata,
     input  wire [             3:0] dbg_wstrb,
     output wire                    dbg_gnt,
+    output wire                    dbg_done,
     output wire [   `DKD_XLEN-1:0] dbg_rdata
 );
 
@@ -88,6 +87,8 @@ module dkd_axi_slave (
   localparam integer WqDepth = 2;
   localparam integer RqW = IdW + 1 + 2 + DataW;
   localparam integer RqDepth = 4;
+  localparam integer AnsW = 4 + IdW;
+  localparam integer AnsDepth = 4;
   localparam integer CountW = 3;
   localparam [2:0] SizeMax = 3'd3;
   localparam [CountW-1:0] RqDepthWord = 3'd4;
@@ -264,7 +265,10 @@ module dkd_axi_slave (
     end
   end
 
-  assign s_axi_bvalid = rst_n & wr_resp_reg;
+  // the response waits until every d-tcm write of the burst is in its bank
+  reg [1:0] wr_dtcm_open_reg;
+
+  assign s_axi_bvalid = rst_n & wr_resp_reg & (wr_dtcm_open_reg == 2'd0);
   assign s_axi_bid    = wr_id_reg;
   assign s_axi_bresp  = wr_to_tcm ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR;
 
@@ -278,7 +282,8 @@ module dkd_axi_slave (
   reg  [       1:0] rd_region_reg;
   reg  [       7:0] rd_left_reg;
   reg               rd_upper_reg;
-  reg  [       1:0] rd_pending_reg;
+  reg  [       2:0] rd_pending_reg;
+  reg  [       1:0] rd_dtcm_open_reg;
 
   wire              ar_go = s_axi_arvalid & s_axi_arready;
   wire [CountW-1:0] rq_count;
@@ -287,15 +292,19 @@ module dkd_axi_slave (
   assign s_axi_arready = rst_n & ~rd_busy_reg;
 
   // a beat starts only when the response queue has room for it
+  // I-TCM and DECERR words return one cycle after they start, so they wait
+  // until the D-TCM has answered every read of the previous burst to keep the
+  // beats in order.
   wire                 rd_to_tcm = |rd_region_reg;
   wire                 rd_two_words = (rd_size_reg == SizeMax);
-  wire                 rd_room = ({1'b0, rq_count} + {2'b00, rd_pending_reg}) < {1'b0, RqDepthWord};
+  wire                 rd_room = ({1'b0, rq_count} + {1'b0, rd_pending_reg}) < {1'b0, RqDepthWord};
   wire                 rd_start_ok = rd_upper_reg | rd_room;
+  wire                 rd_order_ok = rd_region_reg[1] | (rd_dtcm_open_reg == 2'd0);
   wire                 rd_at_upper = rd_two_words ? rd_upper_reg : rd_addr_reg[2];
   wire                 rd_last_word = ~rd_two_words | rd_upper_reg;
-  wire                 rd_want = rd_busy_reg & rd_to_tcm & rd_start_ok;
+  wire                 rd_want = rd_busy_reg & rd_to_tcm & rd_start_ok & rd_order_ok;
   wire                 rd_gnt;
-  wire                 rd_decerr_go = rd_busy_reg & ~rd_to_tcm & rd_room;
+  wire                 rd_decerr_go = rd_busy_reg & ~rd_to_tcm & rd_room & rd_order_ok;
   wire                 rd_word_go = rd_gnt | rd_decerr_go;
   wire                 rd_beat_start = rd_word_go & ~rd_upper_reg;
   wire                 rd_beat_done = rd_word_go & rd_last_word;
@@ -306,7 +315,7 @@ module dkd_axi_slave (
     if (!rst_n) begin
       rd_busy_reg    <= 1'b0;
       rd_upper_reg   <= 1'b0;
-      rd_pending_reg <= 2'd0;
+      rd_pending_reg <= 3'd0;
     end else begin
       if (ar_go) begin
         rd_busy_reg <= 1'b1;
@@ -318,7 +327,7 @@ module dkd_axi_slave (
       end else if (rd_word_go) begin
         rd_upper_reg <= 1'b1;
       end
-      rd_pending_reg <= rd_pending_reg + {1'b0, rd_beat_start} - {1'b0, rq_push};
+      rd_pending_reg <= rd_pending_reg + {2'b00, rd_beat_start} - {2'b00, rq_push};
     end
   end
 
@@ -359,8 +368,11 @@ module dkd_axi_slave (
   wire itcm_burst_gnt = itcm_dma_gnt & ~itcm_dbg;
   wire dtcm_burst_gnt = dtcm_dma_gnt & ~dtcm_dbg;
 
-  assign wr_gnt = (itcm_burst_gnt & itcm_sel_wr) | (dtcm_burst_gnt & dtcm_sel_wr);
-  assign rd_gnt = (itcm_burst_gnt & rd_itcm & ~itcm_sel_wr) | (dtcm_burst_gnt & rd_dtcm & ~dtcm_sel_wr);
+  wire wr_dtcm_gnt = dtcm_burst_gnt & dtcm_sel_wr;
+  wire rd_dtcm_gnt = dtcm_burst_gnt & rd_dtcm & ~dtcm_sel_wr;
+
+  assign wr_gnt = (itcm_burst_gnt & itcm_sel_wr) | wr_dtcm_gnt;
+  assign rd_gnt = (itcm_burst_gnt & rd_itcm & ~itcm_sel_wr) | rd_dtcm_gnt;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -393,20 +405,67 @@ module dkd_axi_slave (
   assign dtcm_dma_wdata = dtcm_dbg ? dbg_wdata : wr_word_data;
   assign dtcm_dma_wstrb = dtcm_dbg ? dbg_wstrb : wr_word_strb;
 
-  // debug read data, one cycle after its grant
-  reg dbg_ret_itcm_reg;
+  // d-tcm answers come in the order the port accepted the accesses
+  wire              dtcm_answer = dtcm_dma_rvalid | dtcm_dma_wdone;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // at most three accesses are open, the checker watches the record
+  wire              ans_in_ready;
+  wire              ans_valid;
+  wire [CountW-1:0] ans_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  AnsW-1:0] ans_data;
+
+  dkd_fifo #(
+      .WIDTH  (AnsW),
+      .DEPTH  (AnsDepth),
+      .COUNT_W(CountW)
+  ) u_ans (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dtcm_dma_gnt),
+      .in_ready (ans_in_ready),
+      .in_data  ({dtcm_dbg, rd_last_word, ~rd_two_words, rd_left_reg == 8'd0, rd_id_reg}),
+      .out_valid(ans_valid),
+      .out_ready(dtcm_answer),
+      .out_data (ans_data),
+      .count    (ans_count)
+  );
+
+  wire           ans_dbg = ans_data[AnsW-1];
+  wire           ans_last_word = ans_data[AnsW-2];
+  wire           ans_single = ans_data[AnsW-3];
+  wire           ans_last_beat = ans_data[AnsW-4];
+  wire [IdW-1:0] ans_id = ans_data[IdW-1:0];
+  wire           dtcm_burst_rvalid = dtcm_dma_rvalid & ~ans_dbg;
+  wire           dtcm_burst_wdone = dtcm_dma_wdone & ~ans_dbg;
 
   always @(posedge clk) begin
-    if (dbg_req) begin
-      dbg_ret_itcm_reg <= dbg_itcm;
+    if (!rst_n) begin
+      rd_dtcm_open_reg <= 2'd0;
+      wr_dtcm_open_reg <= 2'd0;
+    end else begin
+      rd_dtcm_open_reg <= rd_dtcm_open_reg + {1'b0, rd_dtcm_gnt} - {1'b0, dtcm_burst_rvalid};
+      wr_dtcm_open_reg <= wr_dtcm_open_reg + {1'b0, wr_dtcm_gnt} - {1'b0, dtcm_burst_wdone};
+    end
+  end
+
+  // debug completion, i-tcm one cycle after the grant and d-tcm at its answer
+  reg dbg_itcm_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_itcm_done_reg <= 1'b0;
+    end else begin
+      dbg_itcm_done_reg <= itcm_dbg & itcm_dma_gnt;
     end
   end
 
   assign dbg_gnt   = (itcm_dbg & itcm_dma_gnt) | (dtcm_dbg & dtcm_dma_gnt);
-  assign dbg_rdata = dbg_ret_itcm_reg ? itcm_dma_rdata : dtcm_dma_rdata;
+  assign dbg_done  = dbg_itcm_done_reg | (dtcm_answer & ans_dbg);
+  assign dbg_rdata = dbg_itcm_done_reg ? itcm_dma_rdata : dtcm_dma_rdata;
 
-  // read words return one cycle after the grant
-  reg            ret_valid_reg;
+  // i-tcm and decerr words return one cycle after they start
+  reg            ret_fast_reg;
   reg            ret_itcm_reg;
   reg            ret_decerr_reg;
   reg            ret_last_word_reg;
@@ -417,9 +476,9 @@ module dkd_axi_slave (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ret_valid_reg <= 1'b0;
+      ret_fast_reg <= 1'b0;
     end else begin
-      ret_valid_reg <= rd_word_go;
+      ret_fast_reg <= rd_word_go & ~rd_region_reg[1];
     end
   end
 
@@ -434,19 +493,26 @@ module dkd_axi_slave (
     end
   end
 
-  wire [Xlen-1:0] ret_word = ret_itcm_reg ? itcm_dma_rdata : dtcm_dma_rdata;
+  // returned word, from the fast path or the d-tcm answer
+  wire ret_valid = ret_fast_reg | dtcm_burst_rvalid;
+  wire ret_decerr = ret_fast_reg & ret_decerr_reg;
+  wire ret_last_word = ret_fast_reg ? ret_last_word_reg : ans_last_word;
+  wire ret_single = ret_fast_reg ? ret_single_reg : ans_single;
+  wire ret_last_beat = ret_fast_reg ? ret_last_beat_reg : ans_last_beat;
+  wire [IdW-1:0] ret_id = ret_fast_reg ? ret_id_reg : ans_id;
+  wire [Xlen-1:0] ret_word = (ret_fast_reg & ret_itcm_reg) ? itcm_dma_rdata : dtcm_dma_rdata;
 
   always @(posedge clk) begin
-    if (ret_valid_reg & ~ret_last_word_reg) begin
+    if (ret_valid & ~ret_last_word) begin
       ret_lower_reg <= ret_word;
     end
   end
 
-  wire [DataW-1:0] ret_beat = ret_decerr_reg ? {DataW{1'b0}}
-                            : ret_single_reg ? {ret_word, ret_word} : {ret_word, ret_lower_reg};
-  wire [1:0] ret_resp = ret_decerr_reg ? `DKD_AXI_RESP_DECERR : `DKD_AXI_RESP_OKAY;
+  wire [DataW-1:0] ret_beat = ret_decerr ? {DataW{1'b0}}
+                            : ret_single ? {ret_word, ret_word} : {ret_word, ret_lower_reg};
+  wire [1:0] ret_resp = ret_decerr ? `DKD_AXI_RESP_DECERR : `DKD_AXI_RESP_OKAY;
 
-  assign rq_push = ret_valid_reg & ret_last_word_reg;
+  assign rq_push = ret_valid & ret_last_word;
 
   // read response queue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -465,7 +531,7 @@ module dkd_axi_slave (
       .rst_n    (rst_n),
       .in_valid (rq_push),
       .in_ready (rq_in_ready),
-      .in_data  ({ret_id_reg, ret_last_beat_reg, ret_resp, ret_beat}),
+      .in_data  ({ret_id, ret_last_beat, ret_resp, ret_beat}),
       .out_valid(rq_out_valid),
       .out_ready(s_axi_rready & rst_n),
       .out_data (rq_out_data),

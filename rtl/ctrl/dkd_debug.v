@@ -63,6 +63,7 @@ module dkd_debug (
     output wire [            31:0] tcm_wdata,
     output wire [             3:0] tcm_wstrb,
     input  wire                    tcm_gnt,
+    input  wire                    tcm_done,
     input  wire [            31:0] tcm_rdata,
 
     // device and cacheable words over the axi master
@@ -389,10 +390,14 @@ module dkd_debug (
         end
         OpTcm: begin
           if (tcm_gnt) begin
-            op_reg <= op_write_reg ? OpDone : OpTcmData;
+            op_reg <= OpTcmData;
           end
         end
-        OpTcmData: op_reg <= OpDone;
+        OpTcmData: begin
+          if (tcm_done) begin
+            op_reg <= OpDone;
+          end
+        end
         OpBus: begin
           if (bus_accept) begin
             op_reg <= OpBusWait;
@@ -404,7 +409,7 @@ module dkd_debug (
             op_reg <= OpDone;
           end
         end
-        default:   op_reg <= OpIdle;
+        default: op_reg <= OpIdle;
       endcase
     end
   end
@@ -421,7 +426,7 @@ module dkd_debug (
     end
     if (op_reg == OpItemRead) begin
       op_data_reg <= op_write_reg ? ((op_wdata_reg & op_mask) | (item_rdata & ~op_mask)) : item_rdata;
-    end else if (op_reg == OpTcmData) begin
+    end else if ((op_reg == OpTcmData) & tcm_done) begin
       op_data_reg <= tcm_rdata;
     end else if ((op_reg == OpBusWait) & bus_done) begin
       op_data_reg <= bus_rdata;

@@ -297,6 +297,7 @@ module dkd_top (
   wire [                               31:0] dbg_tcm_wdata;
   wire [                                3:0] dbg_tcm_wstrb;
   wire                                       dbg_tcm_gnt;
+  wire                                       dbg_tcm_done;
   wire [                               31:0] dbg_tcm_rdata;
   wire                                       dbg_bus_req;
   wire                                       dbg_bus_write;
@@ -821,6 +822,7 @@ module dkd_top (
       .tcm_wdata        (dbg_tcm_wdata),
       .tcm_wstrb        (dbg_tcm_wstrb),
       .tcm_gnt          (dbg_tcm_gnt),
+      .tcm_done         (dbg_tcm_done),
       .tcm_rdata        (dbg_tcm_rdata),
       .bus_req          (dbg_bus_req),
       .bus_write        (dbg_bus_write),
@@ -960,6 +962,7 @@ module dkd_top (
       .dtcm_dma_wstrb (dtcm_dma_wstrb),
       .dtcm_dma_rvalid(dtcm_dma_rvalid),
       .dtcm_dma_rdata (dtcm_dma_rdata),
+      .dtcm_dma_wdone (dtcm_dma_wdone),
       .dbg_req        (dbg_tcm_req),
       .dbg_itcm       (dbg_tcm_itcm),
       .dbg_we         (dbg_tcm_we),
@@ -967,6 +970,7 @@ module dkd_top (
       .dbg_wdata      (dbg_tcm_wdata),
       .dbg_wstrb      (dbg_tcm_wstrb),
       .dbg_gnt        (dbg_tcm_gnt),
+      .dbg_done       (dbg_tcm_done),
       .dbg_rdata      (dbg_tcm_rdata),
       .s_axi_awid     (s_axi_awid),
       .s_axi_awaddr   (s_axi_awaddr),
