@@ -23,6 +23,7 @@ module dkd_debug_chk (
     input logic [ 1:0] item_ctx,
     input logic        tcm_req,
     input logic        tcm_gnt,
+    input logic        tcm_done,
     input logic [14:0] tcm_addr,
     input logic        tcm_we,
     input logic        bus_req,
@@ -32,6 +33,8 @@ module dkd_debug_chk (
 );
 
   localparam logic [2:0] OpIdle = 3'd0;
+  localparam logic [2:0] OpTcmData = 3'd4;
+  localparam logic [2:0] OpDone = 3'd7;
   localparam logic [2:0] OpBusWait = 3'd6;
 
   for (genvar c = 0; c < 4; c++) begin : g_ctx
@@ -91,6 +94,15 @@ module dkd_debug_chk (
   ) && $stable(
       tcm_we
   ));
+  // a tcm word answers only once it is read or written
+  a_tcm_done :
+  assert property (@(posedge clk) disable iff (!rst_n) tcm_done |-> op_reg == OpTcmData);
+  a_tcm_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_reg == OpTcmData && !tcm_done |=> op_reg == OpTcmData);
+  a_tcm_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_reg == OpTcmData && tcm_done |=> op_reg == OpDone);
   a_bus_held :
   assert property (@(posedge clk) disable iff (!rst_n) bus_req && !bus_accept |=> bus_req && $stable(
       bus_addr
@@ -137,6 +149,7 @@ bind dkd_debug dkd_debug_chk u_debug_chk (
     .item_ctx    (item_ctx),
     .tcm_req     (tcm_req),
     .tcm_gnt     (tcm_gnt),
+    .tcm_done    (tcm_done),
     .tcm_addr    (tcm_addr),
     .tcm_we      (tcm_we),
     .bus_req     (bus_req),

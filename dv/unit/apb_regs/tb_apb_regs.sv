@@ -79,6 +79,7 @@ module tb_apb_regs;
   logic [31:0] tcm_wdata;
   logic [3:0] tcm_wstrb;
   logic tcm_gnt;
+  logic tcm_done;
   logic [31:0] tcm_rdata;
   logic bus_req;
   logic bus_write;
@@ -166,6 +167,7 @@ module tb_apb_regs;
       .tcm_wdata        (tcm_wdata),
       .tcm_wstrb        (tcm_wstrb),
       .tcm_gnt          (tcm_gnt),
+      .tcm_done         (tcm_done),
       .tcm_rdata        (tcm_rdata),
       .bus_req          (bus_req),
       .bus_write        (bus_write),
@@ -270,29 +272,75 @@ module tb_apb_regs;
     end
   end
 
-  // tcm words granted after a random wait, read data one cycle after the grant
+  // tcm words granted after a random wait and done one to five cycles later,
+  // the word is read or written in the cycle before its done
   logic [31:0] tcm_mem[2][int];
-  logic tcm_read_reg = 1'b0;
-  logic [31:0] tcm_word_reg;
   int tcm_wait = 0;
+  bit tcm_open = 1'b0;
+  int tcm_done_wait = 0;
+  logic tcm_done_reg = 1'b0;
+  logic [31:0] tcm_word_reg;
+  logic tcm_open_we;
+  int tcm_open_bank;
+  int tcm_open_word;
+  logic [31:0] tcm_open_wdata;
+  logic [3:0] tcm_open_wstrb;
+  int n_tcm_done = 0;
+  int n_tcm_late = 0;
 
-  assign tcm_gnt = tcm_req && tcm_wait == 0;
-  assign tcm_rdata = tcm_read_reg ? tcm_word_reg : 32'hDEAD_BEEF;
+  assign tcm_gnt = rst_n && tcm_req && !tcm_open && tcm_wait == 0;
+  assign tcm_done = tcm_done_reg;
+  assign tcm_rdata = tcm_done_reg ? tcm_word_reg : 32'hDEAD_BEEF;
+
+  function automatic logic [31:0] tcm_access(int bank, int word, logic we, logic [31:0] wdata,
+                                             logic [3:0] wstrb);
+    logic [31:0] old = tcm_mem[bank].exists(word) ? tcm_mem[bank][word] : 32'h0;
+    if (we) begin
+      for (int b = 0; b < 4; b++) if (wstrb[b]) old[b*8+:8] = wdata[b*8+:8];
+      tcm_mem[bank][word] = old;
+    end
+    return old;
+  endfunction
 
   always @(posedge clk) begin
-    tcm_read_reg <= tcm_gnt && !tcm_we;
-    if (tcm_req && tcm_wait > 0) tcm_wait <= tcm_wait - 1;
-    else if (!tcm_req) tcm_wait <= $urandom_range(4);
-    if (tcm_gnt) begin
-      automatic int bank = tcm_itcm ? 1 : 0;
-      automatic int word = int'(tcm_addr);
-      automatic logic [31:0] old = tcm_mem[bank].exists(word) ? tcm_mem[bank][word] : 32'h0;
-      if (tcm_we) begin
-        for (int b = 0; b < 4; b++) if (tcm_wstrb[b]) old[b*8+:8] = tcm_wdata[b*8+:8];
-        tcm_mem[bank][word] = old;
-      end else begin
-        tcm_word_reg <= old;
+    if (!rst_n) begin
+      tcm_open <= 1'b0;
+      tcm_done_reg <= 1'b0;
+    end else begin
+      tcm_done_reg <= 1'b0;
+      if (tcm_req && tcm_wait > 0) tcm_wait <= tcm_wait - 1;
+      else if (!tcm_req) tcm_wait <= $urandom_range(4);
+      if (tcm_gnt) begin
+        automatic int latency = $urandom_range(1, 5);
+        if (latency == 1) begin
+          tcm_word_reg <= tcm_access(tcm_itcm ? 1 : 0, int'(tcm_addr), tcm_we, tcm_wdata, tcm_wstrb);
+          tcm_done_reg <= 1'b1;
+        end else begin
+          tcm_open <= 1'b1;
+          tcm_done_wait <= latency - 2;
+          tcm_open_we <= tcm_we;
+          tcm_open_bank <= tcm_itcm ? 1 : 0;
+          tcm_open_word <= int'(tcm_addr);
+          tcm_open_wdata <= tcm_wdata;
+          tcm_open_wstrb <= tcm_wstrb;
+          n_tcm_late++;
+        end
+      end else if (tcm_open && tcm_done_wait > 0) begin
+        tcm_done_wait <= tcm_done_wait - 1;
+      end else if (tcm_open) begin
+        tcm_word_reg <= tcm_access(tcm_open_bank, tcm_open_word, tcm_open_we, tcm_open_wdata,
+                                   tcm_open_wstrb);
+        tcm_done_reg <= 1'b1;
+        tcm_open <= 1'b0;
       end
+      if (tcm_done_reg) n_tcm_done++;
+    end
+  end
+
+  // an apb transfer never completes while a tcm word is still on its way
+  always @(posedge clk) begin
+    if (rst_n && pready && (tcm_open || tcm_done_reg || (tcm_req && !tcm_gnt))) begin
+      $fatal(1, "apb transfer completed before its tcm word was done");
     end
   end
 
@@ -671,6 +719,16 @@ module tb_apb_regs;
       end
     end
 
+    // tcm words of both tcms at every latency of the model
+    for (int i = 0; i < 40; i++) begin
+      automatic logic [31:0] addr = ($urandom_range(1) == 0) ? {16'd0, 14'($urandom), 2'b00}
+                                                              : 32'h0002_0000 | {15'd0, 15'($urandom), 2'b00};
+      automatic logic [31:0] value = $urandom();
+      expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, addr, 4'hF, 1'b0);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, value, 4'hF, 1'b0);
+      expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, value);
+    end
+
     // local registers
     expect_read(1'b1, `DKD_SR_CTX_STATE, state_word());
     rq_count = 5'd13;
@@ -848,6 +906,9 @@ module tb_apb_regs;
 
     $display("register checks %0d, apb wait cycles %0d, resume pulses %0d, pc writes %0d",
              n_checked, apb_waits, n_resume_pulses, n_pc_writes);
+    $display("tcm words done %0d, %0d of them later than one cycle after the grant", n_tcm_done,
+             n_tcm_late);
+    if (n_tcm_late < 40 || n_tcm_done - n_tcm_late < 10) $fatal(1, "tcm latencies not reached");
     $display("TEST PASSED");
     $finish;
   end

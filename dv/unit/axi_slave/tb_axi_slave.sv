@@ -57,6 +57,17 @@ module tb_axi_slave;
   logic [3:0] dtcm_wstrb;
   logic dtcm_rvalid = 1'b0;
   logic [31:0] dtcm_rdata = '0;
+  logic dtcm_wdone = 1'b0;
+
+  logic dbg_req = 1'b0;
+  logic dbg_itcm = 1'b0;
+  logic dbg_we = 1'b0;
+  logic [14:0] dbg_addr = '0;
+  logic [31:0] dbg_wdata = '0;
+  logic [3:0] dbg_wstrb = '0;
+  logic dbg_gnt;
+  logic dbg_done;
+  logic [31:0] dbg_rdata;
 
   dkd_axi_slave dut (
       .clk            (clk),
@@ -106,14 +117,16 @@ module tb_axi_slave;
       .dtcm_dma_wstrb (dtcm_wstrb),
       .dtcm_dma_rvalid(dtcm_rvalid),
       .dtcm_dma_rdata (dtcm_rdata),
-      .dbg_req        (1'b0),
-      .dbg_itcm       (1'b0),
-      .dbg_we         (1'b0),
-      .dbg_addr       (15'd0),
-      .dbg_wdata      (32'd0),
-      .dbg_wstrb      (4'd0),
-      .dbg_gnt        (),
-      .dbg_rdata      ()
+      .dtcm_dma_wdone (dtcm_wdone),
+      .dbg_req        (dbg_req),
+      .dbg_itcm       (dbg_itcm),
+      .dbg_we         (dbg_we),
+      .dbg_addr       (dbg_addr),
+      .dbg_wdata      (dbg_wdata),
+      .dbg_wstrb      (dbg_wstrb),
+      .dbg_gnt        (dbg_gnt),
+      .dbg_done       (dbg_done),
+      .dbg_rdata      (dbg_rdata)
   );
 
   always #5 clk = ~clk;
@@ -132,22 +145,19 @@ module tb_axi_slave;
 
   int itcm_gnt_percent = 60;
   int dtcm_gnt_percent = 60;
+  int dtcm_extra_max = 3;
   int n_tcm_writes = 0;
   int n_tcm_reads = 0;
   int n_reset_writes = 0;
 
-  // grants are random, read data comes back one cycle after the grant
+  // i-tcm: random grants, read data one cycle after the grant
   always @(negedge clk) begin
     logic itcm_read_now;
-    logic dtcm_read_now;
     logic [13:0] itcm_read_addr;
-    logic [14:0] dtcm_read_addr;
     itcm_read_now = 1'b0;
-    dtcm_read_now = 1'b0;
     #1;
     if (!rst_n && (itcm_req || dtcm_req)) n_reset_writes++;
     itcm_gnt = itcm_req && ($urandom_range(99) < itcm_gnt_percent);
-    dtcm_gnt = dtcm_req && ($urandom_range(99) < dtcm_gnt_percent);
     if (itcm_gnt) begin
       if (itcm_we) begin
         for (int b = 0; b < 4; b++)
@@ -158,23 +168,95 @@ module tb_axi_slave;
         itcm_read_addr = itcm_addr;
       end
     end
-    if (dtcm_gnt) begin
-      if (dtcm_we) begin
-        for (int b = 0; b < 4; b++)
-        if (dtcm_wstrb[b]) dtcm_mem[dtcm_addr][b*8+:8] = dtcm_wdata[b*8+:8];
-        n_tcm_writes++;
-      end else begin
-        dtcm_read_now  = 1'b1;
-        dtcm_read_addr = dtcm_addr;
-      end
-    end
     @(posedge clk);
     #1;
     itcm_rvalid = itcm_read_now;
-    dtcm_rvalid = dtcm_read_now;
     itcm_rdata  = itcm_read_now ? itcm_mem[itcm_read_addr] : $urandom;
-    dtcm_rdata  = dtcm_read_now ? dtcm_mem[dtcm_read_addr] : $urandom;
-    if (itcm_read_now || dtcm_read_now) n_tcm_reads++;
+    if (itcm_read_now) n_tcm_reads++;
+  end
+
+  // d-tcm: the grant depends only on the model's own state, at most three
+  // accesses are open, and each reaches its bank after a random wait and is
+  // answered in the next cycle, in the order accepted
+  typedef struct {
+    logic        we;
+    logic [14:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  wstrb;
+    int unsigned serial;
+    int unsigned bank_cycle;
+  } dtcm_access_t;
+
+  dtcm_access_t dtcm_queue[$];
+  bit dtcm_debug_serial[int unsigned];
+  int unsigned dtcm_accepted = 0;
+  int unsigned dtcm_answer_serial = 0;
+  logic dtcm_rvalid_next = 1'b0;
+  logic dtcm_wdone_next = 1'b0;
+  logic [31:0] dtcm_rdata_next;
+  int unsigned dtcm_serial_next;
+
+  always @(negedge clk) begin
+    #1;
+    if (!rst_n) begin
+      dtcm_queue.delete();
+      dtcm_gnt = 1'b0;
+      dtcm_rvalid = 1'b0;
+      dtcm_wdone = 1'b0;
+      dtcm_rvalid_next = 1'b0;
+      dtcm_wdone_next = 1'b0;
+    end else begin
+      dtcm_rvalid = dtcm_rvalid_next;
+      dtcm_wdone = dtcm_wdone_next;
+      dtcm_rdata = dtcm_rvalid_next ? dtcm_rdata_next : $urandom;
+      dtcm_answer_serial = dtcm_serial_next;
+      if (dtcm_rvalid) n_tcm_reads++;
+
+      dtcm_gnt = dtcm_req && (dtcm_queue.size() + int'(dtcm_rvalid | dtcm_wdone) < 3)
+          && ($urandom_range(99) < dtcm_gnt_percent);
+      if (dtcm_gnt) begin
+        dtcm_access_t a;
+        a.we = dtcm_we;
+        a.addr = dtcm_addr;
+        a.wdata = dtcm_wdata;
+        a.wstrb = dtcm_wstrb;
+        a.serial = dtcm_accepted++;
+        a.bank_cycle = cycle + 1 + $urandom_range(dtcm_extra_max);
+        if (dtcm_we && dtcm_wstrb != 4'hF) a.bank_cycle++;
+        dtcm_queue.push_back(a);
+      end
+
+      dtcm_rvalid_next = 1'b0;
+      dtcm_wdone_next  = 1'b0;
+      if (dtcm_queue.size() != 0 && dtcm_queue[0].bank_cycle <= cycle) begin
+        dtcm_access_t a;
+        a = dtcm_queue.pop_front();
+        if (a.we) begin
+          for (int b = 0; b < 4; b++) if (a.wstrb[b]) dtcm_mem[a.addr][b*8+:8] = a.wdata[b*8+:8];
+          dtcm_wdone_next = 1'b1;
+          n_tcm_writes++;
+        end else begin
+          dtcm_rdata_next  = dtcm_mem[a.addr];
+          dtcm_rvalid_next = 1'b1;
+        end
+        dtcm_serial_next = a.serial;
+      end
+    end
+  end
+
+  // a write response leaves only once the burst's d-tcm writes are in the array
+  int n_b_checked = 0;
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && bvalid) begin
+      foreach (dtcm_queue[i]) begin
+        if (dtcm_queue[i].we && !dtcm_debug_serial.exists(dtcm_queue[i].serial)) begin
+          $fatal(1, "write response with the d-tcm write to word %h still open", dtcm_queue[i].addr);
+        end
+      end
+      n_b_checked++;
+    end
   end
 
   // address of beat n and its byte lanes, from the burst rules of AXI4
@@ -212,6 +294,11 @@ module tb_axi_slave;
   function automatic logic [7:0] ref_byte(logic [31:0] addr);
     if (in_itcm(addr)) return ref_itcm[addr-ItcmBase];
     return ref_dtcm[addr-DtcmBase];
+  endfunction
+
+  function automatic logic [7:0] mem_byte(logic [31:0] addr);
+    if (in_itcm(addr)) return itcm_mem[(addr-ItcmBase)/4][(addr%4)*8+:8];
+    return dtcm_mem[(addr-DtcmBase)/4][(addr%4)*8+:8];
   endfunction
 
   // burst descriptor
@@ -373,6 +460,14 @@ module tb_axi_slave;
           end
         end
       end
+      for (int n = 0; n <= b.len; n++) begin
+        logic [31:0] base = beat_addr(b.addr, b.len, b.size, b.burst, n) & ~32'h7;
+        for (int l = 0; l < 8; l++) begin
+          if (strobes[n][l] && mem_byte(base + l) !== ref_byte(base + l)) begin
+            $fatal(1, "byte %h not written when its write response came", base + l);
+          end
+        end
+      end
     end else begin
       n_decerr++;
     end
@@ -406,31 +501,170 @@ module tb_axi_slave;
       rready = ($urandom_range(99) < rready_percent);
       #2;
       if (rvalid && rready) begin
-        logic [31:0] addr = beat_addr(b.addr, b.len, b.size, b.burst, n);
-        logic [ 7:0] lanes = beat_lanes(addr, b.size);
-        logic [31:0] base = addr & ~32'h7;
-        if (rid !== b.id) $fatal(1, "read id %h, expected %h", rid, b.id);
-        if (rlast !== (n == 32'(b.len))) $fatal(1, "rlast %b on beat %0d of %0d", rlast, n, b.len);
-        if (rresp !== (mapped ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR)) begin
-          $fatal(1, "read of %h answered %0d", b.addr, rresp);
-        end
-        if (mapped) begin
-          for (int l = 0; l < 8; l++) begin
-            if (lanes[l] && rdata[l*8+:8] !== ref_byte(base + l)) begin
-              $fatal(
-                  1,
-                  "read beat %0d of burst at %h (size %0d burst %0d len %0d): byte %h is %h, expected %h",
-                  n, b.addr, b.size, b.burst, b.len, base + l, rdata[l*8+:8], ref_byte(base + l));
-            end
-          end
-        end
-        n_beats_checked++;
+        check_read_beat(b, n);
         n++;
       end
       @(negedge clk);
     end
     rready = 1'b0;
     n_reads++;
+  endtask
+
+  task automatic check_read_beat(burst_t b, int n);
+    bit mapped = in_itcm(b.addr) || in_dtcm(b.addr);
+    logic [31:0] addr = beat_addr(b.addr, b.len, b.size, b.burst, n);
+    logic [7:0] lanes = beat_lanes(addr, b.size);
+    logic [31:0] base = addr & ~32'h7;
+    if (rid !== b.id) $fatal(1, "read id %h, expected %h", rid, b.id);
+    if (rlast !== (n == 32'(b.len))) $fatal(1, "rlast %b on beat %0d of %0d", rlast, n, b.len);
+    if (rresp !== (mapped ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR)) begin
+      $fatal(1, "read of %h answered %0d", b.addr, rresp);
+    end
+    if (mapped) begin
+      for (int l = 0; l < 8; l++) begin
+        if (lanes[l] && rdata[l*8+:8] !== ref_byte(base + l)) begin
+          $fatal(1,
+                 "read beat %0d of burst at %h (size %0d burst %0d len %0d): byte %h is %h, expected %h",
+                 n, b.addr, b.size, b.burst, b.len, base + l, rdata[l*8+:8], ref_byte(base + l));
+        end
+      end
+    end
+    n_beats_checked++;
+  endtask
+
+  // reads sent back to back across the regions, their beats checked in order
+  int n_region_switches = 0;
+
+  task automatic read_stream(int count, logic [31:0] itcm_hi, logic [31:0] dtcm_lo,
+                             logic [31:0] dtcm_hi);
+    burst_t sent[$];
+    fork
+      begin
+        int last_region = -1;
+        for (int i = 0; i < count; i++) begin
+          automatic int region = $urandom_range(2);
+          automatic burst_t b;
+          if (region == 0) b = random_burst(0, ItcmBase, itcm_hi);
+          else if (region == 1) b = random_burst(1, dtcm_lo, dtcm_hi);
+          else b = random_burst(2, 0, 0);
+          if (b.len > 3 && b.burst == `DKD_AXI_BURST_WRAP) b.len = 8'd3;
+          else if (b.len > 3) b.len = 8'($urandom_range(3));
+          if (region != last_region) n_region_switches++;
+          last_region = region;
+          @(negedge clk);
+          arid = b.id;
+          araddr = b.addr;
+          arlen = b.len;
+          arsize = b.size;
+          arburst = b.burst;
+          arvalid = 1'b1;
+          sent.push_back(b);
+          forever begin
+            #2;
+            if (arready) begin
+              @(negedge clk);
+              arvalid = 1'b0;
+              break;
+            end
+            @(negedge clk);
+          end
+        end
+      end
+      begin
+        for (int i = 0; i < count; i++) begin
+          int n = 0;
+          burst_t b;
+          while (sent.size() == 0) @(negedge clk);
+          b = sent.pop_front();
+          while (n <= b.len) begin
+            rready = ($urandom_range(99) < rready_percent);
+            #2;
+            if (rvalid && rready) begin
+              check_read_beat(b, n);
+              n++;
+            end
+            @(negedge clk);
+          end
+          n_reads++;
+        end
+        rready = 1'b0;
+      end
+    join
+  endtask
+
+  // one debug word at a time, checked against the answer the model gave it
+  localparam int DebugWaitLimit = 64;
+  int n_debug_itcm = 0;
+  int n_debug_dtcm = 0;
+  int debug_wait_most = 0;
+
+  task automatic debug_access(logic [31:0] addr, bit write);
+    bit itcm = in_itcm(addr);
+    logic [31:0] value = $urandom;
+    logic [3:0] strobes = (write && $urandom_range(2) == 0) ? 4'($urandom) : 4'hF;
+    int unsigned serial = 0;
+    int waited = 0;
+    @(negedge clk);
+    dbg_req = 1'b1;
+    dbg_itcm = itcm;
+    dbg_we = write;
+    dbg_addr = 15'(addr[16:2]);
+    dbg_wdata = value;
+    dbg_wstrb = strobes;
+    forever begin
+      #2;
+      if (dbg_gnt) break;
+      @(negedge clk);
+      if (++waited > DebugWaitLimit) $fatal(1, "debug access to %h waited %0d cycles", addr, waited);
+    end
+    if (waited > debug_wait_most) debug_wait_most = waited;
+    if (!itcm) begin
+      serial = dtcm_accepted - 1;
+      dtcm_debug_serial[serial] = 1'b1;
+    end
+    @(negedge clk);
+    dbg_req = 1'b0;
+    dbg_we = 1'b0;
+    dbg_wdata = $urandom;
+    waited = 1;
+    forever begin
+      #2;
+      if (dbg_done) break;
+      if (itcm) $fatal(1, "i-tcm debug access not done one cycle after its grant");
+      @(negedge clk);
+      if (++waited > DebugWaitLimit) $fatal(1, "debug access to %h not done", addr);
+    end
+    if (!itcm) begin
+      if (dtcm_answer_serial != serial || !(write ? dtcm_wdone : dtcm_rvalid)) begin
+        $fatal(1, "debug access %0d to %h done on the answer to access %0d", serial, addr,
+               dtcm_answer_serial);
+      end
+    end
+    for (int b = 0; b < 4; b++) begin
+      if (write && strobes[b]) begin
+        if (itcm) ref_itcm[addr-ItcmBase+b] = value[b*8+:8];
+        else ref_dtcm[addr-DtcmBase+b] = value[b*8+:8];
+      end
+      if (write && mem_byte(addr + b) !== ref_byte(addr + b)) begin
+        $fatal(1, "debug write of %h done before the word was written", addr);
+      end
+      if (!write && dbg_rdata[b*8+:8] !== ref_byte(addr + b)) begin
+        $fatal(1, "debug read of %h returned %h", addr, dbg_rdata);
+      end
+    end
+    if (itcm) n_debug_itcm++;
+    else n_debug_dtcm++;
+  endtask
+
+  // the top kilobyte of each tcm belongs to debug while this runs
+  bit debug_run = 1'b0;
+
+  task automatic debug_traffic();
+    while (debug_run) begin
+      logic [31:0] base = ($urandom_range(1) == 0) ? ItcmBase + ItcmBytes - 1024 : DtcmBase + DtcmBytes - 1024;
+      debug_access(base + 4 * $urandom_range(255), $urandom_range(1));
+      repeat ($urandom_range(3)) @(negedge clk);
+    end
   endtask
 
   function automatic burst_t pick_burst(int percent_unmapped, int tcm);
@@ -517,6 +751,60 @@ module tb_axi_slave;
     dtcm_gnt_percent = 60;
     compare_memories();
 
+    // reads of every region back to back, with short and long d-tcm waits
+    for (int round = 0; round < 4; round++) begin
+      dtcm_extra_max = 3 * round;
+      dtcm_gnt_percent = 100 - 20 * round;
+      read_stream(150, ItcmBase + ItcmBytes, DtcmBase, DtcmBase + DtcmBytes);
+    end
+
+    // bursts and debug words at once, debug on the top kilobyte of each tcm
+    for (int round = 0; round < 3; round++) begin
+      dtcm_extra_max = 2 * round;
+      debug_run = 1'b1;
+      fork
+        debug_traffic();
+        begin
+          fork
+            for (int i = 0; i < 80; i++) begin
+              automatic burst_t b;
+              if ($urandom_range(9) == 0) b = random_burst(2, 0, 0);
+              else b = random_burst(1, DtcmBase, DtcmBase + DtcmBytes / 2);
+              write_burst(b);
+            end
+            read_stream(120, ItcmBase + ItcmBytes - 1024, DtcmBase + DtcmBytes / 2,
+                        DtcmBase + DtcmBytes - 1024);
+          join
+          debug_run = 1'b0;
+        end
+      join
+    end
+    dtcm_extra_max = 3;
+    dtcm_gnt_percent = 60;
+    compare_memories();
+
+    // one d-tcm word per cycle with free banks and an open read channel
+    dtcm_extra_max = 0;
+    dtcm_gnt_percent = 100;
+    rready_percent = 100;
+    for (int size = 2; size <= 3; size++) begin
+      automatic burst_t b;
+      automatic int unsigned start;
+      b.id = 4'h5;
+      b.addr = DtcmBase + 32'h2000;
+      b.size = 3'(size);
+      b.len = (size == 3) ? 8'd31 : 8'd63;
+      b.burst = `DKD_AXI_BURST_INCR;
+      start = cycle;
+      read_burst(b);
+      if (cycle - start > 64 + 8) begin
+        $fatal(1, "64 d-tcm words of size %0d took %0d cycles", size, cycle - start);
+      end
+    end
+    dtcm_extra_max = 3;
+    dtcm_gnt_percent = 60;
+    rready_percent = 70;
+
     // reset in the middle of traffic, then an access in the first cycle after it
     for (int round = 0; round < 20; round++) begin
       fork
@@ -570,7 +858,10 @@ module tb_axi_slave;
              n_beats_checked);
     $display("narrow %0d, wrap %0d, fixed %0d, partial strobes %0d, tcm writes %0d, tcm reads %0d",
              n_narrow, n_wrap, n_fixed, n_partial_strobe, n_tcm_writes, n_tcm_reads);
-    if (n_decerr < 20 || n_narrow < 100 || n_wrap < 50 || n_fixed < 20 || n_partial_strobe < 100) begin
+    $display("region switches %0d, write responses checked %0d, debug words %0d i-tcm %0d d-tcm, longest debug wait %0d",
+             n_region_switches, n_b_checked, n_debug_itcm, n_debug_dtcm, debug_wait_most);
+    if (n_decerr < 20 || n_narrow < 100 || n_wrap < 50 || n_fixed < 20 || n_partial_strobe < 100
+        || n_region_switches < 300 || n_debug_itcm < 100 || n_debug_dtcm < 100) begin
       $fatal(1, "stimulus did not reach every case");
     end
     $display("TEST PASSED");
