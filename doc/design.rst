@@ -316,6 +316,15 @@ loads and secondary drains are given with the AXI slave in the interface
 description. The rules of the D-TCM pipeline are model-checked, as the load/store
 pipeline model description says.
 
+The DMA request is registered in the D-TCM ahead of the bank arbitration,
+with a skid register behind the grant, so ``dtcm_dma_gnt`` depends only on the
+request and the skid register. Every accepted access is answered once, in the
+order accepted, either by ``dtcm_dma_rvalid`` with the word or by
+``dtcm_dma_wdone`` in the cycle after the write is in its bank. With the bank
+free the answer comes two cycles after the grant, or three for a partial-word
+write. At most three accesses are accepted and not yet answered. The
+reservations see a DMA write in the cycle it reaches its bank.
+
 Each context has a four-entry store buffer. A store issues only when its
 context has a free entry. It enters the buffer in EX2 as an uncommitted entry,
 becomes drainable when its packet commits and is removed by a flush. The free
@@ -810,7 +819,10 @@ with ``pslverr``.
 
 Memory is reached through ``DBG_MEM_ADDR`` and ``DBG_MEM_DATA`` one 32-bit word
 at a time. TCM words take the DMA port of their TCM between two words of the
-AXI slave's bursts, and lose to the primary as DMA does. Device and cacheable
+AXI slave's bursts, and lose to the primary as DMA does. A debug memory access
+completes on APB only once its word has been read, or written into its bank,
+so a context that the host resumes after a debug write reads the new word.
+Device and cacheable
 addresses go over the AXI master, uncached, on the read ID shared with the
 secondaries' device reads and on the device write path. Debug memory accesses
 are not checked by the MPU, do not look into the store buffers or the D-cache,
@@ -844,6 +856,16 @@ be outstanding together with device writes. When both wait for the write
 address channel the device write goes first, and the write-back goes next.
 A queue records the order of the write addresses so that the write data
 follows it, and write responses are matched by ID.
+
+The AXI slave splits each beat into 32-bit words on the DMA ports of the two
+TCMs, and debug words take a port between burst words. A record in the slave
+holds, for each D-TCM access not yet answered, whether it came from debug or
+from a burst, and each D-TCM answer goes to the access at its head. An I-TCM
+read returns in the cycle after its grant, so an I-TCM or DECERR word of a
+read burst starts only once the D-TCM has answered every read of the burst
+before it. A read beat starts only when the four-beat read response queue has
+room for it, counting the beats still in flight. The write response waits for
+the write-done of every D-TCM write of its burst.
 
 RAMs
 ----

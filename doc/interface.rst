@@ -141,6 +141,12 @@ stored beside each operation. Responses are OKAY. An address outside both TCM
 ranges answers DECERR, after all the W beats of a write burst have been taken.
 One read burst and one write burst are in progress at a time.
 
+With its bank free, the D-TCM takes one word in every cycle and answers it two
+cycles later, so a burst to free D-TCM banks moves one word per cycle. Read
+beats leave in the order of their bursts, whichever TCM or DECERR they come
+from. The write response of a burst leaves only once all of its writes are in
+the banks.
+
 The TCM banks serve the DMA after the primary. In each D-TCM bank the
 primary's load, its retried load and then its store drain or SC.W write come
 first, and never wait for DMA or a secondary. DMA comes next when its turn bit
@@ -350,8 +356,8 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
      - RW
      - 0
      - a read returns the word at ``DBG_MEM_ADDR``, a write stores to it with
-       ``pstrb`` as byte enables. The access holds ``pready`` low until done
-       and ends with ``pslverr`` for the system-register region, an unmapped
+       ``pstrb`` as byte enables. The access holds ``pready`` low until the
+       word has been read, or written into memory, and ends with ``pslverr`` for the system-register region, an unmapped
        address or an AXI error response
 
 The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
