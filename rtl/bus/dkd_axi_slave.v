@@ -291,10 +291,9 @@ module dkd_axi_slave (
 
   assign s_axi_arready = rst_n & ~rd_busy_reg;
 
-  // a beat starts only when the response queue has room for it
-  // I-TCM and DECERR words return one cycle after they start, so they wait
-  // until the D-TCM has answered every read of the previous burst to keep the
-  // beats in order.
+  // a beat starts only when the response queue has room for it. i-tcm and
+  // decerr words return one cycle after they start, so they wait until the
+  // d-tcm has answered every read of the burst before to keep the beats in order
   wire                 rd_to_tcm = |rd_region_reg;
   wire                 rd_two_words = (rd_size_reg == SizeMax);
   wire                 rd_room = ({1'b0, rq_count} + {1'b0, rd_pending_reg}) < {1'b0, RqDepthWord};
