@@ -150,7 +150,7 @@ module tb_axi_slave;
   int n_tcm_reads = 0;
   int n_reset_writes = 0;
 
-  // i-tcm: random grants, read data one cycle after the grant
+  // i-tcm model, random grants and read data one cycle after the grant
   always @(negedge clk) begin
     logic itcm_read_now;
     logic [13:0] itcm_read_addr;
@@ -175,8 +175,8 @@ module tb_axi_slave;
     if (itcm_read_now) n_tcm_reads++;
   end
 
-  // d-tcm: the grant depends only on the model's own state, at most three
-  // accesses are open, and each reaches its bank after a random wait and is
+  // d-tcm model. the grant depends only on the model's own state and at most
+  // three accesses are open. each reaches its bank after a random wait and is
   // answered in the next cycle, in the order accepted
   typedef struct {
     logic        we;
