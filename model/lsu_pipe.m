@@ -20,6 +20,7 @@ type
   bit_t: 0..VALUES-1;
   entry_t: 0..DEPTH-1;
   count_t: 0..DEPTH;
+  tag_t: 0..DMA_OPS;
   wait_count_t: 0..BOUND;
   bytes_t: array[lane_t] of bit_t;
   strb_t: enum {LANE0, LANE1, FULL};
@@ -81,6 +82,7 @@ type
     strb: strb_t;
     value: bit_t;
     age: wait_count_t;
+    tag: tag_t;
   end;
 
   resv_t: record
@@ -102,7 +104,10 @@ var
   wt: array[ctx_t] of wait_t;
   drain: array[ctx_t] of rmw_t;
   dma_rmw: rmw_t;
+  dma_port: dma_t;
+  dma_skid: dma_t;
   dma: dma_t;
+  dma_done: tag_t;
   dma_turn: boolean;
   drain_turn: boolean;
   resv: array[ctx_t] of resv_t;
@@ -278,14 +283,23 @@ begin
   undefine x.value;
 end;
 
-procedure clear_dma();
+procedure clear_dma(var d: dma_t);
 begin
-  dma.valid := false;
-  dma.write := false;
-  undefine dma.word;
-  undefine dma.strb;
-  undefine dma.value;
-  dma.age := 0;
+  d.valid := false;
+  d.write := false;
+  undefine d.word;
+  undefine d.strb;
+  undefine d.value;
+  d.age := 0;
+  undefine d.tag;
+end;
+
+function dma_outstanding(): 0..DMA_OPS + 3;
+begin
+  return dma_done
+    + (dma_port.valid ? 1 : 0)
+    + (dma_skid.valid ? 1 : 0)
+    + (dma.valid ? 1 : 0);
 end;
 
 -- keep the buffer packed, oldest entry first
@@ -319,6 +333,8 @@ var
   wr_sc: array[ctx_t] of boolean;
   wr_phase: array[ctx_t] of boolean;
   dma_phase: boolean;
+  dma_finish: boolean;
+  dma_accept: boolean;
   sec_req: boolean;
   grant_ld: boolean;
   grant_rl: boolean;
@@ -589,9 +605,9 @@ begin
       endif;
     endif;
   endfor;
-  if !dma.valid | (grant_dma & (!dma.write | dma_phase)) then
+  dma_finish := grant_dma & (!dma.write | dma_phase);
+  if !dma.valid | dma_finish then
     clear_rmw(dma_rmw);
-    clear_dma();
   else
     if grant_dma & !dma_phase then
       dma_rmw.kept := read_value;
@@ -619,6 +635,27 @@ begin
   endif;
   if drain_contend then
     drain_turn := !grant_wr[1];
+  endif;
+
+  -- dma request and skid registers
+  dma_accept := dma_port.valid & !dma_skid.valid;
+  if dma_finish then
+    assert dma.tag = dma_done "dma out of order";
+    dma_done := dma_done + 1;
+  endif;
+  if !dma.valid | dma_finish then
+    if dma_skid.valid then
+      dma := dma_skid;
+      clear_dma(dma_skid);
+    elsif dma_accept then
+      dma := dma_port;
+      clear_dma(dma_port);
+    else
+      clear_dma(dma);
+    endif;
+  elsif dma_accept then
+    dma_skid := dma_port;
+    clear_dma(dma_port);
   endif;
 
   -- ex2 answer
@@ -869,7 +906,10 @@ begin
     ghost_link[c].valid := false;
   endfor;
   clear_rmw(dma_rmw);
-  clear_dma();
+  clear_dma(dma_port);
+  clear_dma(dma_skid);
+  clear_dma(dma);
+  dma_done := 0;
   dma_turn := true;
   drain_turn := false;
   retry_age := 0;
@@ -885,7 +925,7 @@ end;
 
 function quiet(): boolean;
 begin
-  if ex1.valid | ex2.valid | wb_valid | dma.valid then
+  if ex1.valid | ex2.valid | wb_valid | dma_port.valid | dma_skid.valid | dma.valid then
     return false;
   endif;
   for c: ctx_t do
@@ -970,19 +1010,20 @@ procedure decode_dma(d: 0..DMA_CHOICES-1);
 var t: 0..DMA_CHOICES;
 begin
   if d > 0 then
-    dma.valid := true;
-    dma.word := (d - 1) % NWORDS;
+    dma_port.valid := true;
+    dma_port.word := (d - 1) % NWORDS;
     t := (d - 1) / NWORDS;
-    dma.write := t > 0;
+    dma_port.write := t > 0;
     if t = 1 then
-      dma.strb := LANE0;
+      dma_port.strb := LANE0;
     else
-      dma.strb := FULL;
+      dma_port.strb := FULL;
     endif;
     if t > 0 then
-      dma.value := VALUES - 1;
+      dma_port.value := VALUES - 1;
     endif;
-    dma.age := 0;
+    dma_port.age := 0;
+    dma_port.tag := DMA_OPS - dma_left;
   endif;
 end;
 
@@ -1018,7 +1059,7 @@ ruleset i: 0..ISSUE_CHOICES-1; d: 0..DMA_CHOICES-1; e: 0..3 do
   rule "cycle"
     !quiet()
     & (i = 0 | (ops_left[issue_ctx(i)] > 0 & may_issue(issue_ctx(i), issue_kind(i))))
-    & (d = 0 | (!dma.valid & dma_left > 0))
+    & (d = 0 | (!dma_port.valid & dma_left > 0))
     & !(e % 2 = 1 & wt[1].sticky)
   ==>
   var cm: flags_t;
@@ -1046,3 +1087,10 @@ invariant "no write lost"
       ram[w][l] = ghost[w][l]
     endforall
   endforall;
+
+-- every dma request issued is at the port, in a register or done
+invariant "dma request lost"
+  dma_outstanding() = DMA_OPS - dma_left;
+
+invariant "dma skid ahead of the request register"
+  dma_skid.valid -> dma.valid;

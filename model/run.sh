@@ -14,6 +14,7 @@ configs=(
   "pipe_w2 lsu_pipe NWORDS=2 S_OPS=2 P_OPS=0 DMA_OPS=1"
   "pipe_fwd lsu_pipe NWORDS=1 S_OPS=4 P_OPS=0 DMA_OPS=0"
   "progress lsu_pipe NWORDS=1 VALUES=1 PROGRESS=true BOUND=12 S_OPS=4 P_OPS=0 DMA_OPS=2"
+  "dma_queue lsu_pipe NWORDS=1 S_OPS=2 P_OPS=0 DMA_OPS=3"
   "msg dcache_msg OPS=2"
   "msg_err dcache_msg OPS=2 READ_ERR=true WRITE_ERR=true SC_OPS=false"
   "dpipe dcache_pipe OPS=2"
