@@ -11,27 +11,65 @@ Model
 -----
 
 The model has two contexts, a primary (context 0) and a secondary
-(context 1), one D-TCM bank with one or two words, and the DMA port. A word
-has two byte lanes, and each store, SC or DMA write puts one data bit on every
-lane it writes. Each context has a store buffer of two entries and a waiting
+(context 1), one D-TCM bank with one or two words, and the DMA port with its
+request and skid registers. A word has two byte lanes, and each store, SC or
+DMA write puts one data bit on every lane it writes. Each context has a store buffer of two entries and a waiting
 operation unit. Slot 3 carries at most one operation per cycle, so the model
 keeps a single EX1, EX2 and WB register.
 
 One rule is one clock cycle. Its parameters choose the operation that enters
-EX1, a new DMA request and the environment's commit and flush for the cycle.
-The cycle then runs in the order of the RTL:
+EX1, a new request at the DMA port and the environment's commit and flush for
+the cycle. The cycle then runs in the order of the RTL:
 
 #. flush of the context by the environment (kill all), and of the younger
    operations of a context whose load enters its wait at WB,
 #. commit of store-buffer entries,
 #. bank requests and the fixed-priority arbitration with the DMA and drain
    turns,
-#. the bank access, with the read-modify-write state of each drain and of DMA
-   (read, keep, restart when another writer wrote the word),
+#. the bank access, with the read-modify-write state of each drain and of the
+   DMA request register (read, keep, restart when another writer wrote the
+   word),
 #. reservations,
+#. acceptance at the DMA port and the update of the DMA request and skid
+   registers,
 #. the EX2 answer (forwarding from the youngest matching entry, bank data or
    wait), the waiting-operation state machine and the retry port,
 #. the store buffer update and the pipeline advance.
+
+DMA requester
+-------------
+
+The DMA requester presents one request at a time at the port and holds it until
+``dtcm_dma_gnt``. The bank arbitration sees the request register R, and a skid register S is placed
+in front of it. Both registers hold the valid bit, the direction, the word, the
+strobes and the value.
+
+======================== =========================================================
+Event                    Rule
+======================== =========================================================
+acceptance               ``gnt = req & !S.valid``, which depends on no arbitration
+                         result
+R finishes               R is granted for a read, or granted in its write phase
+                         (``grant_dma & (!dma.write | dma_phase)``)
+R is free                R is empty or finishes in this cycle
+accepted request         goes to R when R is free, otherwise to S
+S to R                   when R is free and S is full, S moves to R (no request
+                         can be accepted in that cycle)
+======================== =========================================================
+
+The read-modify-write state of DMA (``dma_rmw``) belongs to R and is cleared
+when R finishes or is empty. The DMA turn bit, the primary priority and the
+restart rules act on R. A DMA write is in its bank in the cycle R finishes, so
+that is when the ghost memory takes its lanes and when the reservations of the
+word are cleared. ``dtcm_dma_rvalid`` and ``dtcm_dma_wdone`` follow one cycle
+later and are not modelled, because no check depends on them. The order of DMA
+operations is checked at the bank instead.
+
+Each request carries a ghost sequence number given when it is presented. Since
+the port holds one request until it is accepted, that number is also the
+acceptance order. A request in S or at the port waits only for R, so the
+progress bound on R and the skid register check together bound the wait of
+every DMA request.
 
 Every configuration bounds the number of operations each source may issue.
 When all of them are done and the pipeline and buffers are empty, the model
@@ -56,9 +94,12 @@ primary load waits        only on a partial overlap with its own store buffer
 SC                        an SC writes only while the ghost reservation, set by the LR's
                           bank read and cleared by every write of another context or of
                           DMA to the word, is intact
+DMA order                 R finishes the requests in the order of their sequence numbers
+DMA request lost          every request issued is at the port, in S, in R or finished
+DMA skid register         S is full only while R is full
 progress                  in the progress configuration, the secondary drain, the
-                          secondary retry and DMA each finish within ``BOUND`` cycles in
-                          which the primary does not use the bank
+                          secondary retry and the DMA request in R each finish within
+                          ``BOUND`` cycles in which the primary does not use the bank
 no deadlock               rumur's deadlock detection
 ========================= ===================================================================
 
@@ -68,17 +109,38 @@ Configurations
 =========== ===== ====== ======================== ========= ========
 Name        Words Values Operations (P / S / DMA) States    Time (s)
 =========== ===== ====== ======================== ========= ========
-pipe_w1     1     2      1 / 2 / 1                277,437   73
-pipe_w2     2     2      0 / 2 / 1                144,153   78
-pipe_fwd    1     2      0 / 4 / 0                70,425    16
-progress    1     1      0 / 4 / 2                266,891   73
+pipe_w1     1     2      1 / 2 / 1                348,061   18
+pipe_w2     2     2      0 / 2 / 1                207,915   25
+pipe_fwd    1     2      0 / 4 / 0                70,425    5
+progress    1     1      0 / 4 / 2                503,429   47
+dma_queue   1     2      0 / 2 / 3                213,390   12
 =========== ===== ====== ======================== ========= ========
 
-Times are for one run on an eight-core machine with rumur's default thread
-count, and the whole script, compiles included, takes about five minutes. Every configuration passes. Two faults put into copies of the model
-are caught: a read-modify-write that ignores the other writer's store fails
-"no write lost" in pipe_w1, and forwarding from the oldest matching entry fails
-the forwarded load value in pipe_fwd.
+Times are for one run on an eight-core machine, shared with other jobs, with
+rumur's default thread count. The whole script, compiles and the D-cache
+models included, takes about three minutes. Every configuration passes.
+
+With one DMA operation a request goes from the port straight to R, and S is
+used only in progress, where a second request can be accepted while R is busy.
+A request is refused at the port only when S is full, which needs a third DMA
+operation, so dma_queue covers that case without the primary.
+
+Five faults put into copies of the model are caught:
+
+========================================== ============= ====================
+Fault                                      Configuration Failed check
+========================================== ============= ====================
+drain read-modify-write ignores the writer pipe_w1       no write lost
+DMA read-modify-write ignores the drain    pipe_w1,      no write lost
+                                           dma_queue
+forwarding from the oldest matching entry  pipe_fwd      forwarded load value
+S moves to R before R finishes             progress,     DMA request lost
+                                           dma_queue
+the port accepts while S is full           dma_queue     DMA request lost
+========================================== ============= ====================
+
+The fourth fault also fails the DMA order check in dma_queue when the
+lost-request invariant is removed.
 
 The progress configuration uses a single data value and ``BOUND`` = 12.
 Secondary choices are loads of lane 0 or the whole word, stores of either lane
@@ -122,6 +184,9 @@ Left out
   by pipe_fwd only, without the primary or DMA.
 * The rule that a read-modify-write restarted once by DMA writes ahead of DMA.
   The D-TCM unit testbench and an assertion of its checker cover it.
+* The answer stage of the DMA port (``dtcm_dma_rvalid``, ``dtcm_dma_rdata``
+  and ``dtcm_dma_wdone``) and the AXI slave that shares the port between bursts
+  and debug accesses.
 
 Counterexamples
 ---------------
