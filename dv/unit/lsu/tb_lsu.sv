@@ -87,6 +87,7 @@ module tb_lsu;
   logic [3:0] dma_wstrb = '0;
   logic dma_rvalid;
   logic [31:0] dma_rdata;
+  logic dma_wdone;
   logic buserr_set;
   logic [`DKD_CTX_W-1:0] buserr_ctx;
   logic [31:0] buserr_addr;
@@ -184,6 +185,7 @@ module tb_lsu;
       .dtcm_dma_wstrb   (dma_wstrb),
       .dtcm_dma_rvalid  (dma_rvalid),
       .dtcm_dma_rdata   (dma_rdata),
+      .dtcm_dma_wdone   (dma_wdone),
       .dc_rd_valid      (),
       .dc_rd_ready      (1'b0),
       .dc_rd_mshr       (),
@@ -452,24 +454,67 @@ module tb_lsu;
     end
   end
 
-  // dma accesses, checked against the model in the cycle of the grant
-  bit dma_expect = 0;
-  logic [31:0] dma_expect_data;
+  // dma accesses accepted and not yet answered, oldest first
+  typedef struct {
+    bit we;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    int unsigned accepted;
+  } dma_access_t;
+
+  dma_access_t dma_queue[$];
+  bit dma_active = 0;
   int unsigned dma_checks = 0;
+  int unsigned dma_writes = 0;
+  int unsigned dma_most_outstanding = 0;
   wire [31:0] dma_byte_addr = Tcm + 32'({dma_addr, 2'b00});
+
+  // answer of the oldest access. A write reaches the model and clears the
+  // reservations on its granule at its wdone, one cycle after it was in its
+  // bank, so a read answered later sees it
+  task automatic dma_answer();
+    dma_access_t head;
+    int unsigned latency;
+    int unsigned need;
+    logic [31:0] want;
+    string kind;
+    if (dma_rvalid && dma_wdone) $fatal(1, "dma rvalid and wdone in the same cycle");
+    if (!dma_rvalid && !dma_wdone) return;
+    if (dma_queue.size() == 0) $fatal(1, "dma answer without an accepted access");
+    head = dma_queue.pop_front();
+    kind = head.we ? "write" : "read";
+    if (head.we != dma_wdone)
+      $fatal(1, "dma answer %b%b for the oldest access, a %s of %h (rvalid, wdone)", dma_rvalid,
+             dma_wdone, kind, head.addr);
+    latency = cycle - head.accepted;
+    need = (head.we && head.strb != 4'hF) ? 3 : 2;
+    if (latency < need)
+      $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected", kind,
+             head.addr, latency, need);
+    if (head.we) begin
+      mem_write(head.addr, head.data, head.strb);
+      for (int d = 0; d < Ctx; d++) if (resv_gran[d] == (head.addr >> 4)) resv_valid[d] = 0;
+      dma_writes++;
+    end else begin
+      want = view_word(0, head.addr, 0);
+      if (dma_rdata !== want) $fatal(1, "dma read %h of %h, expected %h", dma_rdata, head.addr, want);
+      dma_checks++;
+    end
+  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dma_expect) begin
-        if (dma_rdata !== dma_expect_data)
-          $fatal(1, "dma read %h, expected %h", dma_rdata, dma_expect_data);
-        dma_checks++;
-      end
-      dma_expect = dma_req && dma_gnt && !dma_we;
-      if (dma_expect) dma_expect_data = view_word(0, dma_byte_addr, 0);
-      if (dma_req && dma_gnt && dma_we) begin
-        mem_write(dma_byte_addr, dma_wdata, dma_wstrb);
-        for (int d = 0; d < Ctx; d++) if (resv_gran[d] == (dma_byte_addr >> 4)) resv_valid[d] = 0;
+      int unsigned outstanding;
+      outstanding = dma_queue.size() + (dma_req && dma_gnt);
+      if (outstanding > 3) $fatal(1, "%0d dma accesses outstanding, at most 3 allowed", outstanding);
+      if (outstanding > dma_most_outstanding) dma_most_outstanding = outstanding;
+      dma_answer();
+
+      if (dma_gnt && !dma_req) $fatal(1, "dma grant without a request");
+      if (dma_req && dma_gnt) begin
+        dma_queue.push_back('{dma_we, dma_byte_addr, dma_wdata, dma_wstrb, cycle});
+        dma_active = 1'b0;
       end
     end
   end
@@ -477,18 +522,26 @@ module tb_lsu;
   task automatic dma_access(bit we, logic [31:0] a, logic [31:0] data, logic [3:0] strb);
     int unsigned n = 0;
     @(negedge clk);
-    dma_req   = 1'b1;
-    dma_we    = we;
-    dma_addr  = a[`DKD_DTCM_AW-1:2];
-    dma_wdata = data;
-    dma_wstrb = strb;
-    @(posedge clk);
-    while (!dma_gnt) begin
-      @(posedge clk);
-      if (++n > WaitLimit) $fatal(1, "dma access not granted");
-    end
-    @(negedge clk);
+    dma_active = 1'b1;
+    dma_req    = 1'b1;
+    dma_we     = we;
+    dma_addr   = a[`DKD_DTCM_AW-1:2];
+    dma_wdata  = data;
+    dma_wstrb  = strb;
+    do begin
+      @(negedge clk);
+      if (++n > WaitLimit) $fatal(1, "dma access not accepted");
+    end while (dma_active);
     dma_req = 1'b0;
+  endtask
+
+  // every accepted access answered
+  task automatic dma_quiet();
+    int unsigned n = 0;
+    while (dma_req || dma_queue.size() != 0) begin
+      @(negedge clk);
+      if (++n > WaitLimit) $fatal(1, "%0d dma accesses never answered", dma_queue.size());
+    end
   endtask
 
   // directed pipeline driver, one operation in ex1 at a time
@@ -632,6 +685,63 @@ module tb_lsu;
       resv_valid[c] = 0;
     end
     ls_wb_go[c] = 1'b0;
+  endtask
+
+  // lr.w, then its sc.w at wb against a dma write to the same granule, the two
+  // started offset cycles apart (a negative offset delays the sc.w)
+  int unsigned race_fails = 0;
+  int unsigned race_passes = 0;
+  int unsigned race_ties = 0;
+
+  task automatic sc_dma_race(int c, logic [SeqW-1:0] seq, logic [31:0] a, logic [31:0] dma_word,
+                             int offset, logic [3:0] strb);
+    logic [31:0] data = $urandom;
+    ex(c, seq, `DKD_LSU_LR, a);
+    expect_done("lr before the dma write");
+    commit(c, seq);
+    ex(c, seq + 1, `DKD_LSU_SC, a, data);
+    expect_wait("sc beside the dma write");
+    fork
+      begin
+        repeat (offset > 0 ? offset : 0) @(negedge clk);
+        dma_access(1, dma_word, $urandom, strb);
+      end
+      begin
+        int unsigned n = 0;
+        bit held;
+        bit pending;
+        bit tie;
+        repeat (offset < 0 ? -offset : 0) @(negedge clk);
+        @(negedge clk);
+        ls_wb_go[c] = 1'b1;
+        while (!ls_wb_done[c]) begin
+          @(negedge clk);
+          if (++n > WaitLimit) $fatal(1, "sc beside a dma write never completed");
+        end
+
+        // the model has taken every wdone before this cycle. A wdone in this
+        // cycle means the dma write was in its bank together with the sc.w, and
+        // either order is allowed
+        held = resv_valid[c] && resv_gran[c] == (a >> 4);
+        pending = dma_queue.size() != 0 && dma_queue[0].we && (dma_queue[0].addr >> 4) == (a >> 4);
+        tie = pending && dma_wdone;
+        if (ls_wb_fault[c] || ls_wb_rdata[c*32+:32] > 1 ||
+            (!tie && ls_wb_rdata[c*32+:32] !== (held ? 32'd0 : 32'd1)))
+          $fatal(1, "sc at %h beside a dma write to %h: %h, reservation %0s", a, dma_word,
+                 ls_wb_rdata[c*32+:32], held ? "held" : "cleared");
+        if (tie) race_ties++;
+        else if (!held) race_fails++;
+        else if (pending) race_passes++;
+        if (ls_wb_rdata[c*32+:32] == 0) begin
+          mem_write(a, data, 4'hF);
+          clear_other_resv(c, a);
+        end
+        resv_valid[c] = 0;
+        ls_wb_go[c] = 1'b0;
+      end
+    join
+    commit(c, seq + 1);
+    dma_quiet();
   endtask
 
   task automatic drain();
@@ -1019,11 +1129,28 @@ module tb_lsu;
     ex(1, 15, `DKD_LSU_LR, Tcm + 32'h200);
     commit(1, 15);
     dma_access(1, Tcm + 32'h20C, 32'h0, 4'h1);
+    dma_quiet();
     ex(1, 0, `DKD_LSU_SC, Tcm + 32'h200, 32'h55);
     go(1, `DKD_LSU_SC, Tcm + 32'h200, 32'h55);
     commit(1, 0);
     ex(1, 1, `DKD_LSU_LW, Tcm + 32'h200);
     expect_done("lw after failed sc");
+
+    // sc.w against a dma write reaching its granule, from well before to after
+    // the sc.w's own bank access, on the same word and on another one
+    for (int n = 0; n < 48; n++) begin
+      automatic int c = (n / 24) % 2 == 1 ? 0 : 2;
+      automatic logic [31:0] word = Tcm + 32'h240 + ((n / 12) % 2 == 1 ? 32'h0 : 32'hC);
+      automatic logic [3:0] strb = (n / 6) % 2 == 1 ? 4'b0100 : 4'hF;
+      sc_dma_race(c, 4'(2 * n), Tcm + 32'h240, word, n % 6 - 3, strb);
+    end
+    check_words(Tcm + 32'h240, 4);
+    dma_quiet();
+    if (race_fails == 0 || race_passes == 0)
+      $fatal(1, "sc.w never failed after a dma write (%0d) or passed ahead of one (%0d)", race_fails,
+             race_passes);
+    $display("sc beside dma writes: %0d failed after, %0d passed ahead, %0d in the same cycle",
+             race_fails, race_passes, race_ties);
     $display("lr and sc done");
 
     // fence waits for the device write response
@@ -1172,13 +1299,16 @@ module tb_lsu;
     primary_valid = 1'b0;
     random_phase(4000, 5);
     dma_background = 0;
-    do @(negedge clk); while (dma_req);
+    dma_quiet();
     check_words(Tcm + 32'h400, 64);
     check_words(Tcm + 32'h600, 2);
+    dma_quiet();
     if (random_waits == 0 || random_kills == 0 || dma_checks == 0)
       $fatal(1, "random traffic missed waits, flushes or dma reads");
     $display("random loads %0d, of them waited %0d, flushes %0d, dma reads %0d", random_loads,
              random_waits, random_kills, dma_checks);
+    $display("dma writes %0d, at most %0d dma accesses outstanding", dma_writes,
+             dma_most_outstanding);
     $display("TEST PASSED");
     $finish;
   end
