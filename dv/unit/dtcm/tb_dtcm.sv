@@ -9,6 +9,20 @@ module tb_dtcm;
   localparam int HotWords = HotIndex * Banks;
   localparam int WaitLimit = 400;
   localparam int DrainTurnLimit = 60;
+  localparam int SkidRoundCycles = 400;
+  localparam int SkidDrainers = Ctx - 1;
+
+  // Drain wait in the skid round. The primary leaves the bank alone, and dma,
+  // a secondary load and every secondary drain want it in every cycle. Dma and
+  // the secondaries alternate, and so do drains and loads among the
+  // secondaries, so every fourth cycle goes to a drain. Drains share those
+  // cycles round-robin over SkidDrainers contexts. A partial drain needs two of
+  // them, a read and then a write, and the pointer passes every other drainer
+  // in between. No read-modify-write restarts, because each drainer writes a
+  // word of its own and dma uses other words. A drain therefore writes within
+  // 2 * SkidDrainers drain cycles, or 4 * 2 * SkidDrainers cycles counted from
+  // its first cycle to its wr_done as wr_wait counts them.
+  localparam int SkidDrainLimit = 4 * 2 * SkidDrainers;
   localparam int DmaStreamLimit = 12;
   localparam int DmaOutstanding = 3;
   localparam int WatchdogCycles = 400000;
@@ -180,6 +194,8 @@ module tb_dtcm;
   int unsigned max_wait_limit = WaitLimit;
   int unsigned cycle = 0;
   bit check_dma_turn = 0;
+  bit check_skid_turn = 0;
+  int unsigned skid_drain_worst = 0;
   int unsigned dma_blocked = 0;
   int unsigned dma_over_loads = 0;
   bit check_dma_stream = 0;
@@ -302,6 +318,10 @@ module tb_dtcm;
           wr_wait[c]++;
           if (check_dma_turn && wr_wait[c] > DrainTurnLimit)
             $fatal(1, "drain %0d waited %0d cycles behind secondary loads and dma", c, wr_wait[c]);
+          if (check_skid_turn && wr_wait[c] > SkidDrainLimit)
+            $fatal(1, "drain %0d waited %0d cycles behind secondary loads and a full skid register",
+                   c, wr_wait[c]);
+          if (check_skid_turn && wr_wait[c] > skid_drain_worst) skid_drain_worst = wr_wait[c];
           if (wr_wait[c] > max_wait_limit)
             $fatal(1, "drain %0d starved for %0d cycles", c, wr_wait[c]);
         end
@@ -581,6 +601,63 @@ module tb_dtcm;
     mode = ModeIdle;
   endtask
 
+  // dma presents a new access in every cycle it can, so the request register
+  // never empties and the skid register refills at once
+  task automatic dma_skid_turn_round();
+    int unsigned dma_slots[$];
+
+    // words of the bank that no drainer writes
+    for (int k = 0; k < HotIndex; k++) if (k == 0 || k > SkidDrainers) dma_slots.push_back(k);
+
+    @(negedge clk);
+    primary_ctx = 0;
+    primary_valid = 1'b1;
+    mode = ModeDirected;
+    check_dma_turn = 1;
+    check_skid_turn = 1;
+    for (int n = 0; n < SkidRoundCycles; n++) begin
+      ld_valid <= 1'b1;
+      ld_primary <= 1'b0;
+      ld_addr <= hot_in_bank(2);
+      if (!rl_active) begin
+        rl_active = 1'b1;
+        rl_addr <= hot_in_bank(2);
+        rl_primary <= 1'b0;
+        rl_wait = 0;
+      end
+      rl_valid <= rl_active;
+
+      for (int c = 1; c < Ctx; c++) begin
+        if (!wr_active[c]) begin
+          wr_active[c] = 1'b1;
+          wr_addr[c*WordW+:WordW] <= hot_addr(c * Banks + 2);
+          wr_data[c*32+:32] <= $urandom;
+          wr_strb[c*4+:4] <= random_strb(1);
+          wr_wait[c] = 0;
+        end
+      end
+      wr_valid <= wr_active;
+
+      if (!dma_active) begin
+        dma_active = 1'b1;
+        dma_we <= 1'($urandom % 2);
+        dma_addr <= hot_addr(dma_slots[$urandom%dma_slots.size()] * Banks + 2);
+        dma_wdata <= $urandom;
+        dma_wstrb <= random_strb(1);
+      end
+      dma_req <= 1'b1;
+
+      if (n > 1 && !u_dut.dma_valid_reg)
+        $fatal(1, "dma request register empty in cycle %0d of the skid round", n);
+      @(negedge clk);
+    end
+    ld_valid <= 1'b0;
+    dma_req <= dma_active;
+    check_skid_turn = 0;
+    check_dma_turn = 0;
+    mode = ModeIdle;
+  endtask
+
   // dma writes one word in every cycle it can while a secondary drains a
   // partial store to that word
   task automatic dma_stream_round(bit primary_loads);
@@ -815,6 +892,13 @@ module tb_dtcm;
     end
     sweep_check();
 
+    // the same with the skid register kept full
+    for (int n = 0; n < 10; n++) begin
+      dma_skid_turn_round();
+      wait_quiet();
+    end
+    sweep_check();
+
     // a dma stream to the word of a secondary read-modify-write
     for (int n = 0; n < 40; n++) begin
       dma_stream_round(n % 2 == 1);
@@ -841,6 +925,8 @@ module tb_dtcm;
              dma_writes, dma_over_loads);
     $display("skid register full for %0d cycles, at most %0d dma accesses outstanding",
              skid_full_cycles, dma_most_outstanding);
+    $display("drain wait beside a full skid register at most %0d cycles, bound %0d",
+             skid_drain_worst, SkidDrainLimit);
     $display("TEST PASSED");
     $finish;
   end
