@@ -509,6 +509,9 @@ module tb_lsu;
       outstanding = dma_queue.size() + (dma_req && dma_gnt);
       if (outstanding > 3) $fatal(1, "%0d dma accesses outstanding, at most 3 allowed", outstanding);
       if (outstanding > dma_most_outstanding) dma_most_outstanding = outstanding;
+      if (dma_queue.size() != 0 && cycle - dma_queue[0].accepted > WaitLimit)
+        $fatal(1, "dma access of %h not answered %0d cycles after acceptance", dma_queue[0].addr,
+               WaitLimit);
       dma_answer();
 
       if (dma_gnt && !dma_req) $fatal(1, "dma grant without a request");
