@@ -179,7 +179,7 @@ measured it. The targets are the customer's requirements.
 | D-cache: one MSHR per line and per set, one write-back of a line in flight, refill beats into the way and set their MSHR reserved | proved, a bounded proof with its depth | holds to depth 16, two sets and eight tags, whole-cache walks left out | `make formal` |
 | AXI master: a line read ID reused only after its last beat, R beats and B responses to the owner of their ID, a primary device read passed on AR by at most one read already taken and by no later secondary read | proved, a bounded proof with its depth | holds to depth 12 | `make formal` |
 | Store buffer: drain in program order, forwarding from the youngest match, no committed entry lost on a kill | proved | proved unbounded, one context's buffer of four entries | `make formal` |
-| D-TCM load/store rules, four configurations | no violation or deadlock | pass, 70k to 277k states each | `make model` |
+| D-TCM load/store rules, five configurations | no violation or deadlock | pass, 70k to 503k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 638,084 cells and 36 macros, 63.9 ps (WC), 1291.0 ps (BC) | `make synth` |
