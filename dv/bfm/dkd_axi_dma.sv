@@ -269,4 +269,82 @@ module dkd_axi_dma #(
     read_busy = 0;
   endtask
 
+  // read bursts with each address sent as soon as the one before is accepted. Beats are given to the
+  // oldest burst of their id that still expects beats, and data and resp hold every beat in burst order
+  task automatic read_bursts(bit [ID_W-1:0] id[$], bit [31:0] addr[$], bit [7:0] len[$], bit [2:0] size[$],
+                             bit [1:0] burst[$], output data_t data[$], output bit [1:0] resp[$], output bit ok);
+    int first[$];
+    int taken[$];
+    int total = 0;
+    int sent = 0;
+    int beats = 0;
+    int owner;
+    data.delete();
+    resp.delete();
+    ok = 1;
+    foreach (addr[k]) begin
+      first.push_back(total);
+      taken.push_back(0);
+      total += int'(len[k]) + 1;
+    end
+    repeat (total) begin
+      data.push_back('0);
+      resp.push_back(2'b00);
+    end
+    while (read_busy) tick();
+    read_busy = 1;
+    align();
+    read_state = $sformatf("%0d reads from %08x", addr.size(), addr.size() != 0 ? addr[0] : 32'h0);
+    fork
+      begin
+        for (int k = 0; k < addr.size() && ok; k++) begin
+          arvalid <= 1'b1;
+          arid <= id[k];
+          araddr <= addr[k];
+          arlen <= len[k];
+          arsize <= size[k];
+          arburst <= burst[k];
+          do settle(); while (rst_n && !arready);
+          if (!rst_n) ok = 0;
+          else sent = k + 1;
+          tick();
+          ar_done_at = now;
+        end
+        arvalid <= 1'b0;
+      end
+      begin
+        while (ok && beats < total) begin
+          rready <= chance(ready_pct);
+          settle();
+          if (!rst_n) begin
+            ok = 0;
+            break;
+          end
+          if (rvalid && rready) begin
+            owner = -1;
+            for (int k = 0; k < sent && owner < 0; k++) if (id[k] == rid && taken[k] <= int'(len[k])) owner = k;
+            if (owner < 0) begin
+              $display("ERROR dma read beat with rid %0d and no burst of that id open", rid);
+              errors++;
+            end else begin
+              if (rlast != (taken[owner] == int'(len[owner]))) begin
+                $display("ERROR dma read %0d of %0d beats at %08x: rlast %0d on beat %0d", owner, int'(len[owner]) + 1,
+                         addr[owner], rlast, taken[owner]);
+                errors++;
+              end
+              data[first[owner]+taken[owner]] = rdata;
+              resp[first[owner]+taken[owner]] = rresp;
+              taken[owner]++;
+            end
+            beats++;
+          end
+          tick();
+        end
+        rready <= 1'b0;
+      end
+    join
+    read_state = "idle";
+    read_busy = 0;
+  endtask
+
 endmodule
