@@ -1747,6 +1747,8 @@ module tb_top;
   `include "tb_split_hold.svh"
   `include "tb_lrsc.svh"
   `include "tb_randdbg.svh"
+  `include "tb_dtcm_dma.svh"
+  `include "tb_dtcm_debug.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1805,6 +1807,10 @@ module tb_top;
   `TB_TEST_FAMILY(split_hold_, test_split_hold)
   `TB_TEST(lrsc_meet)
   `TB_TEST_FAMILY(randdbg_, test_randdbg)
+  `TB_TEST_FAMILY(dtcm_traffic, test_dtcm_traffic)
+  `TB_TEST(dtcm_rate)
+  `TB_TEST_FAMILY(dtcm_debug_resume, test_dtcm_debug_resume)
+  `TB_TEST_FAMILY(dtcm_debug_mix, test_dtcm_debug_mix)
 
   initial begin
     string text;
