@@ -141,6 +141,8 @@
   longint w_cycle = 0;
   longint wlast_cycle = 0;
   longint b_cycle = 0;
+  int slave_reads_open = 0;
+  longint reads_overlapped = 0;
 
   // the longest waits of bursts and debug words, checked when wait_check is set
   bit wait_check = 0;
@@ -162,8 +164,14 @@
   always @(negedge clk) begin
     longint now;
     now = dkd_tb_pkg::cycle;
-    if (rst_n) begin
-      if (s_axi_arvalid && s_axi_arready) ar_cycle = now;
+    if (!rst_n) slave_reads_open = 0;
+    else begin
+      if (s_axi_arvalid && s_axi_arready) begin
+        ar_cycle = now;
+        if (slave_reads_open != 0) reads_overlapped++;
+        slave_reads_open++;
+      end
+      if (s_axi_rvalid && s_axi_rready && s_axi_rlast) slave_reads_open--;
       if (s_axi_rvalid && s_axi_rready) begin
         if (wait_check)
           note_wait($sformatf("read beat of the burst accepted at cycle %0d", ar_cycle),
@@ -406,7 +414,8 @@
     stop_dtcm_traffic();
     final_checks();
     report_write_checks(20);
-    $display("d-tcm dma reads: %0d back-to-back streams", read_streams);
+    $display("d-tcm dma reads: %0d back-to-back streams, %0d addresses accepted while an earlier burst had beats to come",
+             read_streams, reads_overlapped);
     for (int r = 0; r < 3; r++) begin
       $display("  %s: %0d beats, %0d bytes compared", read_region_name[r], read_beats[r], read_bytes_compared[r]);
       require(read_beats[r] != 0, $sformatf("no %s beat read", read_region_name[r]));
