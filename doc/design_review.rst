@@ -141,3 +141,8 @@ that none does yet.
      - sign-off figures wrong
      - The check writes the extracted SPEF, reads it back, and fails when any driver but a dummy load of the clock tree has no extracted wires. The routed blocks were timed again from their routed databases.
      - ``make pnr-B`` (step ``5_4_check``), and the recheck of the routed blocks in Synthesis and layout, section Layout
+   * - R26
+     - The D-TCM arbitrates its banks on the DMA request inputs, so the path from the AXI slave's registers runs through the bank arbitration to the pins of the far bank macros. The routed D-TCM misses setup at WC by 145.8 ps and 154.8 ps in two runs.
+     - 400 MHz not met
+     - The D-TCM registers the DMA request, its bank decoded one-hot, before the arbitration, behind a skid register, so the grant depends only on the request and that register. Every access is answered in order by ``dtcm_dma_rvalid`` or ``dtcm_dma_wdone``. The AXI slave matches the answers to bursts and debug words, keeps R beats in order across the TCMs, and sends B after the write-done of every D-TCM write of the burst. A debug memory access completes at its answer.
+     - ``make pnr-dkd_dtcm``, unit tests ``dtcm``, ``lsu``, ``axi_slave`` and ``apb_regs``, ``make model`` (``dma_queue``), ``dtcm_traffic``, ``dtcm_traffic_bp``, ``dtcm_rate``, ``dtcm_debug_resume``, ``dtcm_debug_resume_dma``, ``dtcm_debug_mix``, ``dtcm_debug_mix_load``
