@@ -98,3 +98,11 @@ endif
 ifeq ($(DKD_BLOCK),dkd_trap)
 export CORE_UTILIZATION = 15
 endif
+
+# The RD stage is laid out as its own logic, about 10,000 cells, with the
+# 11,838 pins of its submodules as ports (rd_glue.tcl). At about 9 pins per um
+# of die edge that takes a core of about 1.5% utilization.
+ifeq ($(DKD_BLOCK),dkd_pipe_rd)
+export SYNTH_CANONICALIZE_TCL = $(DKD_ROOT)/syn/rd_glue.tcl
+export CORE_UTILIZATION = 1.5
+endif

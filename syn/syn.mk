@@ -7,7 +7,7 @@ SYN_TOP ?= dkd_top
 # submodule of dkd_fetch_port and is laid out inside it.
 PNR_LSU := dkd_dcache dkd_dtcm dkd_stbuf dkd_lsu_ex dkd_lsu_io dkd_lsu_resv dkd_lsu_wait
 PNR_FETCH := dkd_icache dkd_itcm dkd_pktbuf dkd_fetch_port
-PNR_PIPE := dkd_regbank dkd_opcap dkd_bypass dkd_mpu dkd_mac dkd_div dkd_pipe_ex1 dkd_pipe_ex2 dkd_trap
+PNR_PIPE := dkd_pipe_rd dkd_regbank dkd_opcap dkd_bypass dkd_mpu dkd_mac dkd_div dkd_pipe_ex1 dkd_pipe_ex2 dkd_trap
 PNR_BLOCKS ?= dkd_apb_regs dkd_axi_master dkd_axi_slave dkd_merge dkd_sched \
 	$(PNR_LSU) $(PNR_FETCH) $(PNR_PIPE)
 

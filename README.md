@@ -182,10 +182,10 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules, five configurations | no violation or deadlock | pass, 70k to 503k states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 638,084 cells and 36 macros, 63.9 ps (WC), 1291.0 ps (BC) | `make synth` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 639,401 cells and 36 macros, 64.3 ps (WC), 1288.9 ps (BC) | `make synth` |
 | Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 23 blocks pass: the system registers, AXI slave, AXI master and merge unit, the D-cache and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer) | `make pnr-B` |
 | Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_dtcm` misses setup at WC by 145.8 ps (40 ps hold margin) and 154.8 ps (80 ps) in its two runs, with no DRC and positive hold; `dkd_sched` not timed with the routed wires (its earlier routed database was not kept and its new run did not finish in time for this release); see `syn/README.rst` | `make pnr` |
-| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 7): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
+| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 8): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
 and progress figures come from a checker bound to the merge unit
@@ -321,8 +321,11 @@ found by a test, a proof or by reading.
   with them, but they cost hold buffers, and whether those blocks pass at
   the default 8 ps with the wires timed was not tried.
 - The load/store unit, the fetch unit and the pipeline are laid out as their
-  submodules. The logic between the submodules of each (about 42,000 cells in
-  all) is not in any layout. The operand bypass (`dkd_bypass`) is laid out at
+  submodules, the RD stage as its own logic with the pins of its register
+  banks, bypasses and operand capture as ports. The rest of the logic
+  between the submodules (about 32,000 cells in all, most of it the fetch
+  unit's return stacks and breakpoint compare and the CSRs around the MPUs)
+  is not in any layout. The operand bypass (`dkd_bypass`) is laid out at
   the size of its RD stage instance (16,358 cells after the repairs), and its
   32-operand instance in the capture path (63,983 cells in the full top) is
   the same logic per operand and has no layout of its own.
