@@ -52,10 +52,29 @@ export TNS_END_PERCENT = 100
 # Hold is repaired to 8 ps rather than to 0.
 export HOLD_SLACK_MARGIN = 8
 
-# The TCMs repair hold to 80 ps. The fakeram7 data pins have a library hold
+# The I-TCM repairs hold to 80 ps. The fakeram7 data pins have a library hold
 # time of 50 ps.
-ifneq ($(filter dkd_itcm dkd_dtcm,$(DKD_BLOCK)),)
+ifeq ($(DKD_BLOCK),dkd_itcm)
 export HOLD_SLACK_MARGIN = 80
+endif
+
+# The D-TCM's 16 macros hang on a clock tree of their own. Built with the
+# default clustering, that tree reached the far macros about 1 ns after the
+# registers' clock, and the hold repair for that skew put hundreds of ps of
+# buffers on the macro data nets, which the bank arbitration paths share.
+# Clusters of at most two macros, balanced levels and a buffer every 40 um
+# leave the macros about 400 ps late. Hold is then repaired to the default
+# 8 ps at the macro pins too, and the buffer limit is raised to 50% through
+# macro_hold.tcl. Setup is repaired to 300 ps, because the routed wires to the
+# far macros add about 170 ps to the global route estimate, and a run with
+# 150 ps ended 105.5 ps short of setup at WC.
+ifeq ($(DKD_BLOCK),dkd_dtcm)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+	-macro_clustering_max_diameter 60 -balance_levels -distance_between_buffers 40
+export SETUP_SLACK_MARGIN = 300
+export DKD_MACRO_HOLD_MARGIN = 8
+export PRE_CTS_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
 endif
 
 # The caches repair the macro pins to the same 80 ps, and their register paths

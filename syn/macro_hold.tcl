@@ -1,5 +1,6 @@
-# Hook of the clock tree and global route steps of the two caches
-# (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL in config.mk).
+# Hook of the clock tree and global route steps of the two caches and the
+# D-TCM (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL in config.mk). The D-TCM keeps
+# one margin for both, so for it the hook only raises the buffer limit.
 #
 # The macro pins of the caches are repaired to DKD_MACRO_HOLD_MARGIN, the
 # 80 ps margin of the TCMs (config.mk). The caches also hold several hundred
