@@ -119,9 +119,13 @@ export CORE_UTILIZATION = 15
 endif
 
 # The RD stage is laid out as its own logic, about 10,000 cells, with the
-# 11,838 pins of its submodules as ports (rd_glue.tcl). At about 9 pins per um
-# of die edge that takes a core of about 1.5% utilization.
+# 11,838 pins of its submodules as ports (rd_glue.tcl). Its pins go on two
+# layers in each direction, which fits them on the edge of a 3.5% core. On
+# M4 and M5 alone they needed a 1.5% core, whose detailed routing ran out of
+# the machine's 24 GB.
 ifeq ($(DKD_BLOCK),dkd_pipe_rd)
 export SYNTH_CANONICALIZE_TCL = $(DKD_ROOT)/syn/rd_glue.tcl
-export CORE_UTILIZATION = 1.5
+export CORE_UTILIZATION = 3.5
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif

@@ -152,11 +152,11 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 198 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 206 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 60,285 cells after flattening | `make lint elab` |
-| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 100% of line points (968 of 968), 100% of branch points (1486 of 1486), seven waivers | `make COVERAGE=1 coverage` |
-| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 13 of 13 hit, the six marked top (`c_watch_halt`, `c_step`, `c_exit_joiner_queue_full`, `c_queue_full_create_zero`, `c_lr_drain_meet`, `c_wb_err_wait`) also in top-level tests | `make COVERAGE=1 coverage` |
+| Lint and elaboration | clean | clean, 60,431 cells after flattening, every RTL file unchanged by `verible-verilog-format` | `make lint elab` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 100% of line points (977 of 977), 100% of branch points (1510 of 1510), seven waivers | `make COVERAGE=1 coverage` |
+| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 14 of 14 hit, the six marked top (`c_watch_halt`, `c_step`, `c_exit_joiner_queue_full`, `c_queue_full_create_zero`, `c_lr_drain_meet`, `c_wb_err_wait`) also in top-level tests | `make COVERAGE=1 coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
 | AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
@@ -183,8 +183,8 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 639,401 cells and 36 macros, 64.3 ps (WC), 1288.9 ps (BC) | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 23 blocks pass: the system registers, AXI slave, AXI master and merge unit, the D-cache and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer) | `make pnr-B` |
-| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: `dkd_dtcm` misses setup at WC by 145.8 ps (40 ps hold margin) and 154.8 ps (80 ps) in its two runs, with no DRC and positive hold; `dkd_sched` not timed with the routed wires (its earlier routed database was not kept and its new run did not finish in time for this release); see `syn/README.rst` | `make pnr` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer) | `make pnr-B` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: 25 of 26 blocks pass, and `dkd_pipe_rd` (the RD stage as its own logic, 11,838 ports) has no routed result, its last two runs stopped for memory in detailed routing at 24.3 and 24.4 GB; see `syn/README.rst` | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 8): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
@@ -298,28 +298,28 @@ found by a test, a proof or by reading.
   merge unit together, which put the earlier compare in MG at -158.3 ps with
   500 ps port budgets, has not been run again with the compare moved. In the
   full-top runs since the move no path passes the compare.
-- `make pnr` does not pass as a whole. 23 of its 25 blocks are routed and
-  pass with the routed wires timed. `dkd_dtcm` is routed with no DRC
-  violation and positive hold, but misses setup at WC by 145.8 ps in its
-  run with a 40 ps hold margin and by 154.8 ps with the present 80 ps, on
-  paths from the DMA request inputs through the bank arbitration to the
-  pins of the far macros. The worst path carries 22 to 24 hold buffers
-  (about 740 ps) placed for hold at the macro pins, whose clock arrives
-  about 110 ps after the registers', and one long routed wire of 190 to
-  270 ps. A register on the DMA request at the D-TCM's ports, one cycle
-  more for the DMA port, or clock tree balancing of the macro clock pins
-  would be the fix; neither was tried. `dkd_sched` passed in an earlier
-  run under the check before its correction, its routed database was not
-  kept, and its new run did not finish in time for this release, so it has
-  no figure with the routed wires. Synthesis and layout,
-  section Layout, has the figures.
-- Until this release the routed check of `make pnr` timed every routed net
-  with its pin loads alone, because the extracted wires were not read back
-  into the timer. The hold margins of the TCMs (80 ps), the caches' macro
-  pins (80 ps) and the system registers (32 ps) were chosen from those
-  figures. They stay, as they only tighten and the passing runs were made
-  with them, but they cost hold buffers, and whether those blocks pass at
-  the default 8 ps with the wires timed was not tried.
+- `make pnr` does not pass as a whole. 25 of its 26 blocks are routed and
+  pass with the routed wires timed. `dkd_pipe_rd`, the RD stage laid out as
+  its own logic with the 11,838 pins of its register banks, bypasses and
+  operand capture as ports, has no routed result. Its first run stopped on
+  a clock net that the flow had buffered at an output, which `rd_glue.tcl`
+  now avoids. Its second and third runs, on cores of 133,313 and
+  57,110 um², were stopped by the system in detailed routing at the
+  machine's 24 GB. Synthesis and layout, section Layout, has the figures.
+- The routed check of `make pnr` once timed every routed net with its pin
+  loads alone, because the extracted wires were not read back into the
+  timer. The hold margins of the I-TCM (80 ps), the caches' macro pins
+  (80 ps) and the system registers (32 ps) were chosen from those figures.
+  They stay, as they only tighten and the passing runs were made with them,
+  but they cost hold buffers, and whether those blocks pass at the default
+  8 ps with the wires timed was not tried. The D-TCM passes at 8 ps.
+- The D-TCM passes setup at WC only with its setup repaired to 300 ps,
+  because its routed wires to the far macros of bank 3 take about 170 ps of
+  the global route estimate, and with its macros clocked about 400 ps after
+  its registers. Its remaining paths from the store drain inputs through
+  the bank arbitration to those macros have 79.1 ps of setup slack at WC.
+  A register stage at the macro inputs would end both, at the cost of a
+  cycle of D-TCM load latency, and was not tried.
 - The load/store unit, the fetch unit and the pipeline are laid out as their
   submodules, the RD stage as its own logic with the pins of its register
   banks, bypasses and operand capture as ports. The rest of the logic
@@ -410,28 +410,27 @@ found by a test, a proof or by reading.
 ## CI stage times
 
 `.ci/run` in a fresh clone of the final RTL, testbench and scripts (later
-commits change the routed check in `syn/` and documents, put `randdbg_7`
-back, which makes 199 tests, add the format check to `make lint` and change
-only the whitespace of three RTL files), restricted to four cores
-(`taskset -c 4-7`, so `nproc` gives 4) on an 8-core machine that ran two
-layouts at the same time, took 1,433 seconds and exited 0.
+commits change only documents), restricted to four cores (`taskset -c 4-7`,
+so `nproc` gives 4) with an empty `HOME` on an 8-core machine that ran a
+layout at the same time, took 732 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 11 s | passed |
-| test | 520 s | 198 passed, 0 failed |
-| elab | 18 s | passed, 60,285 cells |
-| coverage | 9 s | 100% of lines, 100% of branches, 13 of 13 cover points |
-| formal | 206 s | every proof passed |
-| mutants | 666 s | 39 killed and 1 waived of 40 rows |
+| lint | 10 s | passed, 60 RTL files unchanged by the formatter |
+| test | 301 s | 206 passed, 0 failed |
+| elab | 11 s | passed, 60,431 cells |
+| coverage | 5 s | 100% of lines, 100% of branches, 14 of 14 cover points |
+| formal | 126 s | every proof passed |
+| mutants | 274 s | 39 killed and 1 waived of 40 rows |
 
 The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
 2) took 2,882 seconds on an earlier tree with 185 tests, while the other six
 cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s, formal
-324 s and mutants 1,054 s. It has not been run on two cores since. The 13
-tests added since then took 98 seconds of simulation in all, and the reach
-tasks of the two merge proofs 28 and 21 seconds, in an earlier 8-core run of
-`.ci/run` on the same RTL and tests.
+324 s and mutants 1,054 s. It has not been run on two cores since. Of the
+21 tests added since then, 13 took 98 seconds of simulation in all in an
+earlier 8-core run of `.ci/run`, and the other 8 (`randdbg_7` and the seven
+`dtcm_` tests) took 42 seconds in the 4-core run above. The reach tasks of
+the two merge proofs took 28 and 21 seconds in that earlier run.
 
 The testbenches are compiled at `-O1` (`SIM_OPT`), because at `-O2` gcc spent
 minutes on each of the largest evaluation functions and the tests ran no
