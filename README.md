@@ -304,8 +304,9 @@ found by a test, a proof or by reading.
   operand capture as ports, has no routed result. Its first run stopped on
   a clock net that the flow had buffered at an output, which `rd_glue.tcl`
   now avoids. Its second and third runs, on cores of 133,313 and
-  57,110 um², were stopped by the system in detailed routing at the
-  machine's 24 GB. Synthesis and layout, section Layout, has the figures.
+  57,110 um², were stopped in detailed routing at the machine's 24 GB,
+  the third also when resumed with 2 threads. Synthesis and layout,
+  section Layout, has the figures.
 - The routed check of `make pnr` once timed every routed net with its pin
   loads alone, because the extracted wires were not read back into the
   timer. The hold margins of the I-TCM (80 ps), the caches' macro pins
