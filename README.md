@@ -7,6 +7,11 @@ Slots 0 and 1 are integer ALUs, slot 2 is the multiply-accumulate slot and slot
 3 is load/store and branch. Operations use RV32IM encodings plus a fixed-point
 set in the custom opcode space.
 
+This is release 1.0. Every unit is built and tested at the top level, and
+every block of `make pnr` but the RD stage passes its layout at 400 MHz. The
+RD stage's layout is a listed miss of the layout flow, with no effect on the
+logic (see Known issues).
+
 ```
               boot_addr, boot_run, irq_src[63:0]
                            |
