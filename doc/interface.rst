@@ -21,6 +21,8 @@ Port                Dir    Width Description
 ``m_axi_*``         both         AXI4 master, 128-bit data, 3-bit ID, 32-bit address
 ``s_axi_*``         both         AXI4 slave, 64-bit data, 4-bit ID, 32-bit address
 ``s_apb_*``         both         APB slave (APB4 with ``pstrb``), 16-bit address, 32-bit data
+``ecc_corrected``   out    1     high while ``ECC_STATUS`` bit 0 or bit 2 is set
+``ecc_uncorrected`` out    1     high while ``ECC_STATUS`` bit 1 or bit 3 is set
 =================== ====== ===== ==================================================================
 
 The AXI master carries all five channels with ``awid``, ``awaddr``, ``awlen``,
@@ -258,6 +260,49 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
      - RO
      - 0
      - cycles the primary had a packet but did not issue it
+   * - 0x0200
+     - ``ECC_CTRL``
+     - RW
+     - 0x3
+     - bit 0 D-TCM checking on, bit 1 I-TCM checking on
+   * - 0x0204
+     - ``ECC_STATUS``
+     - W1C
+     - 0
+     - bit 0 D-TCM error corrected, bit 1 D-TCM uncorrectable error, bit 2
+       I-TCM error corrected, bit 3 I-TCM uncorrectable error
+   * - 0x0208
+     - ``ECC_DTCM_ADDR``
+     - RO
+     - 0
+     - address of the D-TCM word of the last error reported
+   * - 0x020C
+     - ``ECC_ITCM_ADDR``
+     - RO
+     - 0
+     - address of the I-TCM lane pair of the last error reported, bits 2:0 read 0
+   * - 0x0210
+     - ``ECC_DTCM_COUNT``
+     - RW
+     - 0
+     - bits 15:0 D-TCM codewords corrected, saturating at 0xFFFF
+   * - 0x0214
+     - ``ECC_ITCM_COUNT``
+     - RW
+     - 0
+     - bits 15:0 I-TCM codewords corrected, saturating at 0xFFFF
+   * - 0x0218
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - bit 0 arm an injection into the D-TCM, bit 1 into the I-TCM, bit 4 the
+       D-TCM injection flips two bits, bit 5 the I-TCM injection flips two bits
+   * - 0x021C
+     - ``ECC_WALK``
+     - RW
+     - 0
+     - write 1 to bit 0 to start the D-TCM walk, to bit 1 to start the I-TCM
+       walk. Reads give bit 0 D-TCM walk running, bit 1 I-TCM walk running
    * - 0x1000+4n
      - ``INTC_CFG[n]``
      - RW
@@ -373,6 +418,140 @@ quiet (``DBG_STATUS`` bit 0), completes with ``pslverr``.
 
 A core load from an unmapped system register offset raises a load access
 fault. A core store to an unmapped or read-only system register is ignored.
+
+TCM error checking
+------------------
+
+Both TCMs store every codeword with SECDED check bits. Every single-bit error
+of a codeword is corrected and every double-bit error is detected. The I-cache
+and the D-cache have no error checking.
+
+========= ================================================= ===============
+TCM       Codeword                                          Code
+========= ================================================= ===============
+D-TCM     one word, 32 data bits and 7 check bits           Hsiao (39,32)
+I-TCM     one lane pair of a packet (slots 0 and 1, or      Hsiao (74,66)
+          slots 2 and 3), two operations with their valid
+          bits and 8 check bits
+========= ================================================= ===============
+
+The address is not part of either code. The I-TCM lane pair at byte offset 0
+of a packet holds slots 0 and 1, the one at offset 8 slots 2 and 3, so an
+aligned 64-bit AXI beat covers exactly one codeword.
+
+Initialization
+~~~~~~~~~~~~~~
+
+TCM contents after power-up are undefined, and a partial write must merge into
+a valid codeword. A word must therefore be written whole before it is read or
+partly written. Whole writes are a D-TCM word written by a full-word DMA
+write, a debug write with every ``pstrb`` bit set, SW or a successful SC.W,
+and an I-TCM lane pair written by a 64-bit AXI beat with every strobe set.
+Alternatively the host starts the walk of a TCM through ``ECC_WALK`` before it
+loads it. A partial write into a word never written reads random check bits
+and is reported as the error table below says. Check bits are written also
+while checking is off, so checking can be turned on at any time.
+
+The walk writes every row of every bank of its TCM in 2048 cycles: zero words
+in the D-TCM, and packets of four canonical nops with clear valid bits in the
+I-TCM. A write of 1 to an ``ECC_WALK`` bit starts the walk only while every
+context is free or halted. Otherwise the write completes with ``pslverr`` and
+no walk starts. A start of a walk that is already running is ignored. While a
+walk runs, DMA, debug memory accesses and store drains to that TCM wait, and a
+``DBG_CTRL`` resume or step, or a ``PRIMARY`` write, from APB holds ``pready``
+low until the walk has ended. A reset ends a walk at once and leaves the rows
+not yet written as they were.
+
+Reads with an error
+~~~~~~~~~~~~~~~~~~~
+
+With checking on, every read decodes its codeword. The outcome depends on the
+reader.
+
+=============================== ============================================ ============================================
+Reader                          Correctable error                            Uncorrectable error
+=============================== ============================================ ============================================
+Core load or LR.W from the      The packet does not commit at its first      Load access fault (cause 5) on the packet,
+D-TCM, first try or retry, with try. It waits at WB as a load that lost its  ``mtval`` the load address
+at least one byte not           bank does, the context's younger operations
+forwarded from the store        are flushed, and the load completes with the
+buffer                          corrected word
+Core load whose bytes all come  The load takes the forwarded bytes and       The load takes the forwarded bytes and
+from its store buffer           neither waits nor faults                     neither waits nor faults
+Fetch from the I-TCM, port P or The packet enters the packet buffer with the The packet takes an instruction access fault
+port S                          corrected pair two cycles later than an      (cause 1) when it reaches WB, as a fetch bus
+                                error-free fetch would. Port P never waits   error does
+                                for a correction of port S
+Read of a partial store drain   The merge uses the corrected word            The store is dropped and the word is left as
+                                                                             it is. The drop is reported as a dropped
+                                                                             cacheable store is, by the context's
+                                                                             ``BUSERR`` bit, ``BUSERR_ADDR`` and the
+                                                                             bus-error local interrupt
+AXI read                        The beat carries the corrected data          The beat has SLVERR
+Read of a partial AXI write     The merge uses the corrected word or pair    The word or pair is left as it is and the
+                                                                             burst's write response is SLVERR
+Debug memory read, or the read  Corrected data                               The access ends with ``pslverr``, and a
+of a debug write                                                             debug write is not done
+=============================== ============================================ ============================================
+
+An LR.W whose first read needs correction sets its reservation when its
+retried read completes, so a store to the granule that lands before the retry
+clears nothing. An AXI read beat of the I-TCM has SLVERR when either of its
+words is in an uncorrectable pair. With checking off, data is used as read,
+nothing is reported and no scrub is loaded.
+
+Every read that finds an error reports it, including a read whose packet is
+later flushed, a fetch ahead of the context's path, and a load whose bytes all
+come from the store buffer. A report sets the status bit of its TCM and kind
+in ``ECC_STATUS`` and writes the address register of its TCM, except that an
+uncorrectable error's address is kept until ``ECC_STATUS`` bit 1 (D-TCM) or
+bit 3 (I-TCM) is cleared. A corrected codeword adds one to the TCM's count.
+When several codewords of one TCM report in one cycle, the count adds all the
+corrected ones, and the address register takes an uncorrectable one if there
+is one, otherwise any one of them. The outputs ``ecc_corrected`` and
+``ecc_uncorrected`` follow the status bits.
+
+Scrub
+~~~~~
+
+Each TCM has one scrub register. A correctable error found by any reader loads
+it, when it is empty, with the address and the corrected value of the word or
+lane pair, and the scrub writes that value back through the TCM's
+arbitration at the DMA's rank. Any other write that reaches the word or pair
+between the read and the scrub's write cancels the scrub. A scrub is not a
+store: it clears no reservation, restarts no read-modify-write and does not
+take an injection. While the register is full, a further correctable error is
+corrected for its reader and counted, but not written back.
+
+Read-modify-write order
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A partial write (a byte or halfword store drain, a narrow DMA write, a debug
+write) reads its word or pair, corrects it, merges and encodes, and writes it
+at least two cycles after its read. Its write is always based on a read made
+after every earlier write to that word or pair. The next partial write of the
+same requester reads only after the earlier one has written, and a partial
+write restarts from its read when any other write, a scrub excepted, reaches
+its word or pair between its read and its write.
+
+Injection
+~~~~~~~~~
+
+A set arm bit in ``ECC_INJECT`` makes the next write to its TCM invert codeword
+bit 0, or bits 0 and 1 when its double bit is set, after encoding. Those are
+data bits 0 and 1 of the D-TCM word, and bits 0 and 1 of the operation in the
+lower lane of the I-TCM pair. The write that takes the injection clears the
+arm bit. Scrubs and the walk never take it. In the D-TCM the first store
+drain, SC.W, DMA or debug write that reaches a bank after the arm bit is set
+takes it, and of several in one cycle the one in the lowest-numbered bank. In
+the I-TCM it is the next DMA or debug write.
+
+Isolation
+~~~~~~~~~
+
+Scrubs, corrections and the walk never delay the primary's accesses. An error
+in the primary's own fetch or load delays the primary, so the timing-isolation
+target applies to runs in which the primary's own reads find no error.
 
 Interrupt sources
 -----------------

@@ -28,6 +28,14 @@
 #define DKD_SR_CNT_RETPKT(ctx) (0x0120u + 4u * (ctx))
 #define DKD_SR_CNT_RETOP(ctx) (0x0130u + 4u * (ctx))
 #define DKD_SR_CNT_PSTALL 0x0140u
+#define DKD_SR_ECC_CTRL 0x0200u
+#define DKD_SR_ECC_STATUS 0x0204u
+#define DKD_SR_ECC_DTCM_ADDR 0x0208u
+#define DKD_SR_ECC_ITCM_ADDR 0x020Cu
+#define DKD_SR_ECC_DTCM_COUNT 0x0210u
+#define DKD_SR_ECC_ITCM_COUNT 0x0214u
+#define DKD_SR_ECC_INJECT 0x0218u
+#define DKD_SR_ECC_WALK 0x021Cu
 #define DKD_SR_INTC_CFG(src) (0x1000u + 4u * (src))
 #define DKD_SR_INTC_PEND_LO 0x1100u
 #define DKD_SR_INTC_PEND_HI 0x1104u
@@ -51,6 +59,18 @@
 #define DKD_DBG_CTRL_HALT (1u << 0)
 #define DKD_DBG_CTRL_RESUME (1u << 1)
 #define DKD_DBG_STATUS_HALTED (1u << 0)
+#define DKD_ECC_CTRL_DTCM (1u << 0)
+#define DKD_ECC_CTRL_ITCM (1u << 1)
+#define DKD_ECC_STATUS_DCORR (1u << 0)
+#define DKD_ECC_STATUS_DUNCORR (1u << 1)
+#define DKD_ECC_STATUS_ICORR (1u << 2)
+#define DKD_ECC_STATUS_IUNCORR (1u << 3)
+#define DKD_ECC_INJECT_DTCM (1u << 0)
+#define DKD_ECC_INJECT_ITCM (1u << 1)
+#define DKD_ECC_INJECT_DDOUBLE (1u << 4)
+#define DKD_ECC_INJECT_IDOUBLE (1u << 5)
+#define DKD_ECC_WALK_DTCM (1u << 0)
+#define DKD_ECC_WALK_ITCM (1u << 1)
 #define DKD_CTX_STATE(reg, ctx) (((reg) >> (4u * (ctx))) & 0x7u)
 #define DKD_CTX_TID(reg, ctx) (((reg) >> (8u * (ctx))) & 0xFFu)
 

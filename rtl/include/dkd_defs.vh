@@ -346,6 +346,14 @@
 `define DKD_SR_CNT_RETPKT0 16'h0120
 `define DKD_SR_CNT_RETOP0 16'h0130
 `define DKD_SR_CNT_PSTALL 16'h0140
+`define DKD_SR_ECC_CTRL 16'h0200
+`define DKD_SR_ECC_STATUS 16'h0204
+`define DKD_SR_ECC_DTCM_ADDR 16'h0208
+`define DKD_SR_ECC_ITCM_ADDR 16'h020C
+`define DKD_SR_ECC_DTCM_COUNT 16'h0210
+`define DKD_SR_ECC_ITCM_COUNT 16'h0214
+`define DKD_SR_ECC_INJECT 16'h0218
+`define DKD_SR_ECC_WALK 16'h021C
 `define DKD_SR_INTC_CFG0 16'h1000
 `define DKD_SR_INTC_PEND_LO 16'h1100
 `define DKD_SR_INTC_PEND_HI 16'h1104
@@ -387,6 +395,27 @@
 `define DKD_DBG_TRIG_MASK 3:0
 `define DKD_DBG_WP_LOAD 8
 `define DKD_DBG_WP_STORE 9
+
+// tcm error checking
+`define DKD_ECC_D_CHECK_W 7
+`define DKD_ECC_D_WORD_W 39
+`define DKD_ECC_I_DATA_W 66
+`define DKD_ECC_I_CHECK_W 8
+`define DKD_ECC_I_WORD_W 74
+`define DKD_ECC_CNT_W 16
+`define DKD_ECC_CTRL_DTCM 0
+`define DKD_ECC_CTRL_ITCM 1
+`define DKD_ECC_ST_DCORR 0
+`define DKD_ECC_ST_DUNCORR 1
+`define DKD_ECC_ST_ICORR 2
+`define DKD_ECC_ST_IUNCORR 3
+`define DKD_ECC_INJ_DTCM 0
+`define DKD_ECC_INJ_ITCM 1
+`define DKD_ECC_INJ_DDOUBLE 4
+`define DKD_ECC_INJ_IDOUBLE 5
+`define DKD_ECC_WALK_DTCM 0
+`define DKD_ECC_WALK_ITCM 1
+`define DKD_ECC_WALK_ROWS 2048
 
 // intc source configuration fields
 `define DKD_INTC_PRIO 3:0
