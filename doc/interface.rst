@@ -435,6 +435,27 @@ I-TCM     one lane pair of a packet (slots 0 and 1, or      Hsiao (74,66)
           bits and 8 check bits
 ========= ================================================= ===============
 
+Check bit j is the XOR of the data bits whose column in the H-matrix has bit
+j set, and the column of check bit j itself has only bit j set. In the
+(39,32) code, data bit i has the column with the i-th smallest 7-bit value
+of weight 3 (7, 11, 13, 14, 19 and so on). In the (74,66) code, data bits 0
+to 55 have the 8-bit values of weight 3 in increasing order, and data bits 56
+to 65 the ten smallest 8-bit values of weight 5. The syndrome is the stored
+check bits XOR the check bits of the stored data. A syndrome equal to a column
+names the bit in error, and any other nonzero syndrome is uncorrectable.
+
+============= ===================================================================
+Codeword bits Content
+============= ===================================================================
+D-TCM 31:0    data
+D-TCM 38:32   check bits
+I-TCM 31:0    operation of the lower lane (slot 0 or 2)
+I-TCM 32      its valid bit
+I-TCM 64:33   operation of the upper lane (slot 1 or 3)
+I-TCM 65      its valid bit
+I-TCM 73:66   check bits
+============= ===================================================================
+
 The address is not part of either code. The I-TCM lane pair at byte offset 0
 of a packet holds slots 0 and 1, the one at offset 8 slots 2 and 3, so an
 aligned 64-bit AXI beat covers exactly one codeword.
