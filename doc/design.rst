@@ -269,6 +269,8 @@ D-TCM banks             The primary's load, then the primary's drain, then DMA a
                         the secondaries, taking turns.
 AXI read IDs            One read ID is reserved for the primary's device reads.
 Write ports             A late divide result of context c uses only bank c.
+TCM error checking      Scrubs take D-TCM and I-TCM banks at the DMA's rank. Port P has its
+                        own fetch correction, and the walk runs only while no context runs.
 ======================= ==================================================================
 
 A primary that reads devices or system registers depends on the bus, and its
