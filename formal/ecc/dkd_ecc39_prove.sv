@@ -7,7 +7,6 @@ module dkd_ecc39_prove (
   localparam integer DataW = 32;
   localparam integer CheckW = 7;
   localparam integer WordW = DataW + CheckW;
-  localparam integer PosW = 6;
   localparam [WordW-1:0] WordOne = 1;
 
   // column i of the H-matrix rule: the weight-3 values in increasing order, then

@@ -7,7 +7,6 @@ module dkd_ecc74_prove (
   localparam integer DataW = 66;
   localparam integer CheckW = 8;
   localparam integer WordW = DataW + CheckW;
-  localparam integer PosW = 7;
   localparam [WordW-1:0] WordOne = 1;
 
   // column i of the H-matrix rule: the weight-3 values in increasing order, then
