@@ -867,6 +867,36 @@ before it. A read beat starts only when the four-beat read response queue has
 room for it, counting the beats still in flight. The write response waits for
 the write-done of every D-TCM write of its burst.
 
+TCM error checking
+------------------
+
+Each TCM code has one encoder and one decoder module in ``rtl/common``:
+
+================= ==========================================================
+Module            Function
+================= ==========================================================
+``dkd_ecc39_enc`` check bits of a D-TCM word
+``dkd_ecc39_dec`` syndrome, flags and corrected data of a D-TCM word
+``dkd_ecc74_enc`` check bits of an I-TCM lane pair
+``dkd_ecc74_dec`` syndrome, flags and corrected data of an I-TCM lane pair
+================= ==========================================================
+
+The modules are combinational and know nothing of the checking enable, which
+the TCMs apply to the flags. Each check bit is one XOR tree over the data bits
+in its row of the H-matrix, and each syndrome bit is the same tree with the
+stored check bit as one more leaf. The longest row of the (39,32) code has 15
+data bits, so a syndrome bit is a 16-input XOR of four levels of two-input
+gates. The longest row of the (74,66) code has 30 data bits, which gives 31
+inputs and five levels. The decoder compares the syndrome with the column of
+every codeword bit and inverts the data bit whose column matches.
+``correctable`` is the OR of all matches, check-bit columns included, and
+``uncorrectable`` is a nonzero syndrome that matches no column.
+
+The rows of both codes are macros in ``rtl/include/dkd_ecc_hsiao.vh``.
+``dv/scripts/ecc_hsiao.py`` writes that file from the column rule of the
+Interface document, and the file is committed with the generator, so it is
+written again only when the rule changes.
+
 RAMs
 ----
 
