@@ -885,15 +885,16 @@ The modules are combinational and know nothing of the checking enable, which
 the TCMs apply to the flags. Each check bit is one XOR tree over the data bits
 in its row of the H-matrix, and each syndrome bit is the same tree with the
 stored check bit as one more leaf. The longest row of the (39,32) code has 15
-data bits, so a syndrome bit is a 16-input XOR of four levels of two-input
-gates. The longest row of the (74,66) code has 30 data bits, which gives 31
-inputs and five levels. The decoder compares the syndrome with the column of
+data bits, so a syndrome bit is a 16-input XOR, four levels of two-input
+gates when balanced. The longest row of the (74,66) code has 30 data bits,
+which gives 31 inputs and five levels. The decoder compares the syndrome with the column of
 every codeword bit and inverts the data bit whose column matches.
 ``correctable`` is the OR of all matches, check-bit columns included, and
 ``uncorrectable`` is a nonzero syndrome that matches no column. The flags are
 therefore the deepest outputs. A Yosys synthesis into two-input gates gives 15
 levels from the stored word to a flag of the (39,32) decoder and 18 for the
-(74,66) decoder, and 5 and 6 levels through the encoders.
+(74,66) decoder, and 5 and 6 levels through the encoders, with ABC mapping for
+area and not for delay.
 
 The rows of both codes are macros in ``rtl/include/dkd_ecc_hsiao.vh``.
 ``dv/scripts/ecc_hsiao.py`` writes that file from the column rule of the
