@@ -38,18 +38,18 @@ module dkd_axi_slave (
     output wire                      s_axi_rvalid,
     input  wire                      s_axi_rready,
 
-    // i-tcm dma port
-    output wire                    itcm_dma_req,
-    input  wire                    itcm_dma_gnt,
-    output wire                    itcm_dma_we,
-    output wire [`DKD_ITCM_AW-1:2] itcm_dma_addr,
-    output wire [   `DKD_XLEN-1:0] itcm_dma_wdata,
-    output wire [             3:0] itcm_dma_wstrb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // read data is taken one cycle after the grant, the checker compares rvalid
-    input  wire                    itcm_dma_rvalid,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   `DKD_XLEN-1:0] itcm_dma_rdata,
+    // i-tcm dma port, one lane pair per access
+    output wire                      itcm_dma_req,
+    input  wire                      itcm_dma_gnt,
+    output wire                      itcm_dma_we,
+    output wire [  `DKD_ITCM_AW-1:3] itcm_dma_addr,
+    output wire [  `DKD_SAXI_DW-1:0] itcm_dma_wdata,
+    output wire [`DKD_SAXI_DW/8-1:0] itcm_dma_wstrb,
+    input  wire                      itcm_dma_rvalid,
+    input  wire [  `DKD_SAXI_DW-1:0] itcm_dma_rdata,
+    input  wire                      itcm_dma_rerr,
+    input  wire                      itcm_dma_wdone,
+    input  wire                      itcm_dma_werr,
 
     // d-tcm dma port
     output wire                    dtcm_dma_req,
@@ -60,7 +60,9 @@ module dkd_axi_slave (
     output wire [             3:0] dtcm_dma_wstrb,
     input  wire                    dtcm_dma_rvalid,
     input  wire [   `DKD_XLEN-1:0] dtcm_dma_rdata,
+    input  wire                    dtcm_dma_rerr,
     input  wire                    dtcm_dma_wdone,
+    input  wire                    dtcm_dma_werr,
 
     // debug words, ahead of the bursts
     input  wire                    dbg_req,
@@ -71,7 +73,8 @@ module dkd_axi_slave (
     input  wire [             3:0] dbg_wstrb,
     output wire                    dbg_gnt,
     output wire                    dbg_done,
-    output wire [   `DKD_XLEN-1:0] dbg_rdata
+    output wire [   `DKD_XLEN-1:0] dbg_rdata,
+    output wire                    dbg_err
 );
 
   localparam integer IdW = `DKD_SAXI_IDW;
@@ -87,7 +90,8 @@ module dkd_axi_slave (
   localparam integer WqDepth = 2;
   localparam integer RqW = IdW + 1 + 2 + DataW;
   localparam integer RqDepth = 4;
-  localparam integer AnsW = 4 + IdW;
+  localparam integer DtcmAnsW = 4 + IdW;
+  localparam integer ItcmAnsW = 2 + IdW;
   localparam integer AnsDepth = 4;
   localparam integer CountW = 3;
   localparam [2:0] SizeMax = 3'd3;
@@ -199,17 +203,18 @@ module dkd_axi_slave (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // write beat split into words, a word without strobes is skipped
+  // write beat: one lane pair access to the i-tcm, one or two word accesses to the d-tcm. an
+  // access without strobes is skipped
   wire [DataW-1:0] wq_data = wq_out_data[DataW-1:0];
   wire [StrbW-1:0] wq_strb = wq_out_data[DataW+:StrbW] & lane_mask(wr_addr_reg[2:0], wr_size_reg);
   wire wq_last = wq_out_data[DataW+StrbW];
   wire wr_to_tcm = |wr_region_reg;
-  wire wr_need_lower = wr_to_tcm & (|wq_strb[3:0]);
-  wire wr_need_upper = wr_to_tcm & (|wq_strb[7:4]);
+  wire wr_need_lower = wr_region_reg[0] ? (|wq_strb) : (wr_region_reg[1] & (|wq_strb[3:0]));
+  wire wr_need_upper = wr_region_reg[1] & (|wq_strb[7:4]);
   wire wr_at_upper = wr_upper_reg | ~wr_need_lower;
-  wire wr_want = wq_out_valid & (wr_at_upper ? wr_need_upper : 1'b1);
+  wire wr_need = wq_out_valid & (wr_at_upper ? wr_need_upper : 1'b1);
   wire wr_gnt;
-  wire wr_beat_done = wq_out_valid & (~wr_want | (wr_gnt & (wr_at_upper | ~wr_need_upper)));
+  wire wr_beat_done = wq_out_valid & (~wr_need | (wr_gnt & (wr_at_upper | ~wr_need_upper)));
   wire [WordAddrW-1:0] wr_word_addr = {wr_addr_reg[DtcmAw-1:3], wr_at_upper};
   wire [Xlen-1:0] wr_word_data = wr_at_upper ? wq_data[DataW-1:Xlen] : wq_data[Xlen-1:0];
   wire [3:0] wr_word_strb = wr_at_upper ? wq_strb[7:4] : wq_strb[3:0];
@@ -265,12 +270,18 @@ module dkd_axi_slave (
     end
   end
 
-  // the response waits until every d-tcm write of the burst is in its bank
-  reg [1:0] wr_dtcm_open_reg;
+  // the response waits until every write of the burst is answered, and is SLVERR when a
+  // read-modify-write met an uncorrectable word or pair
+  reg [CountW-1:0] wr_dtcm_open_reg;
+  reg [CountW-1:0] wr_itcm_open_reg;
+  reg wr_err_reg;
 
-  assign s_axi_bvalid = rst_n & wr_resp_reg & (wr_dtcm_open_reg == 2'd0);
-  assign s_axi_bid    = wr_id_reg;
-  assign s_axi_bresp  = wr_to_tcm ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR;
+  wire [1:0] wr_tcm_resp = wr_err_reg ? `DKD_AXI_RESP_SLVERR : `DKD_AXI_RESP_OKAY;
+
+  assign s_axi_bvalid = rst_n & wr_resp_reg & (wr_dtcm_open_reg == 3'd0)
+                      & (wr_itcm_open_reg == 3'd0);
+  assign s_axi_bid = wr_id_reg;
+  assign s_axi_bresp = wr_to_tcm ? wr_tcm_resp : `DKD_AXI_RESP_DECERR;
 
   // read burst state
   reg               rd_busy_reg;
@@ -283,7 +294,8 @@ module dkd_axi_slave (
   reg  [       7:0] rd_left_reg;
   reg               rd_upper_reg;
   reg  [       2:0] rd_pending_reg;
-  reg  [       1:0] rd_dtcm_open_reg;
+  reg  [CountW-1:0] rd_dtcm_open_reg;
+  reg  [CountW-1:0] rd_itcm_open_reg;
 
   wire              ar_go = s_axi_arvalid & s_axi_arready;
   wire [CountW-1:0] rq_count;
@@ -291,23 +303,25 @@ module dkd_axi_slave (
 
   assign s_axi_arready = rst_n & ~rd_busy_reg;
 
-  // a beat starts only when the response queue has room for it. i-tcm and
-  // decerr words return one cycle after they start, so they wait until the
-  // d-tcm has answered every read of the burst before to keep the beats in order
-  wire                 rd_to_tcm = |rd_region_reg;
-  wire                 rd_two_words = (rd_size_reg == SizeMax);
-  wire                 rd_room = ({1'b0, rq_count} + {1'b0, rd_pending_reg}) < {1'b0, RqDepthWord};
-  wire                 rd_start_ok = rd_upper_reg | rd_room;
-  wire                 rd_order_ok = rd_region_reg[1] | (rd_dtcm_open_reg == 2'd0);
-  wire                 rd_at_upper = rd_two_words ? rd_upper_reg : rd_addr_reg[2];
-  wire                 rd_last_word = ~rd_two_words | rd_upper_reg;
-  wire                 rd_want = rd_busy_reg & rd_to_tcm & rd_start_ok & rd_order_ok;
-  wire                 rd_gnt;
-  wire                 rd_decerr_go = rd_busy_reg & ~rd_to_tcm & rd_room & rd_order_ok;
-  wire                 rd_word_go = rd_gnt | rd_decerr_go;
-  wire                 rd_beat_start = rd_word_go & ~rd_upper_reg;
-  wire                 rd_beat_done = rd_word_go & rd_last_word;
-  wire                 rd_burst_done = rd_beat_done & (rd_left_reg == 8'd0);
+  // a beat starts only when the response queue has room for it. a word of one tcm, or a
+  // decerr beat, waits until the other tcm has answered every read before it, so the
+  // beats leave in order
+  wire rd_to_tcm = |rd_region_reg;
+  wire rd_two_words = rd_region_reg[1] & (rd_size_reg == SizeMax);
+  wire rd_room = ({1'b0, rq_count} + {1'b0, rd_pending_reg}) < {1'b0, RqDepthWord};
+  wire rd_start_ok = rd_upper_reg | rd_room;
+  wire rd_itcm_clear = (rd_itcm_open_reg == 3'd0);
+  wire rd_dtcm_clear = (rd_dtcm_open_reg == 3'd0);
+  wire rd_order_ok = (rd_region_reg[0] | rd_itcm_clear) & (rd_region_reg[1] | rd_dtcm_clear);
+  wire rd_at_upper = rd_two_words ? rd_upper_reg : rd_addr_reg[2];
+  wire rd_last_word = ~rd_two_words | rd_upper_reg;
+  wire rd_need = rd_busy_reg & rd_to_tcm & rd_start_ok & rd_order_ok;
+  wire rd_gnt;
+  wire rd_decerr_go = rd_busy_reg & ~rd_to_tcm & rd_room & rd_order_ok;
+  wire rd_word_go = rd_gnt | rd_decerr_go;
+  wire rd_beat_start = rd_word_go & ~rd_upper_reg;
+  wire rd_beat_done = rd_word_go & rd_last_word;
+  wire rd_burst_done = rd_beat_done & (rd_left_reg == 8'd0);
   wire [WordAddrW-1:0] rd_word_addr = {rd_addr_reg[DtcmAw-1:3], rd_at_upper};
 
   always @(posedge clk) begin
@@ -347,14 +361,18 @@ module dkd_axi_slave (
     end
   end
 
+  // answer records, one a granted access, so that no more accesses are open than they hold
+  wire itcm_room;
+  wire dtcm_room;
+
   // tcm ports, a request is held until granted and the other engine goes next
   reg  itcm_wr_first_reg;
   reg  dtcm_wr_first_reg;
 
-  wire wr_itcm = wr_want & wr_region_reg[0];
-  wire wr_dtcm = wr_want & wr_region_reg[1];
-  wire rd_itcm = rd_want & rd_region_reg[0];
-  wire rd_dtcm = rd_want & rd_region_reg[1];
+  wire wr_itcm = wr_need & wr_region_reg[0] & itcm_room;
+  wire wr_dtcm = wr_need & wr_region_reg[1] & dtcm_room;
+  wire rd_itcm = rd_need & rd_region_reg[0] & itcm_room;
+  wire rd_dtcm = rd_need & rd_region_reg[1] & dtcm_room;
   wire itcm_sel_wr = wr_itcm & (~rd_itcm | itcm_wr_first_reg);
   wire dtcm_sel_wr = wr_dtcm & (~rd_dtcm | dtcm_wr_first_reg);
 
@@ -362,16 +380,18 @@ module dkd_axi_slave (
   reg  itcm_held_reg;
   reg  dtcm_held_reg;
 
-  wire itcm_dbg = dbg_req & dbg_itcm & ~itcm_held_reg;
-  wire dtcm_dbg = dbg_req & ~dbg_itcm & ~dtcm_held_reg;
+  wire itcm_dbg = dbg_req & dbg_itcm & ~itcm_held_reg & itcm_room;
+  wire dtcm_dbg = dbg_req & ~dbg_itcm & ~dtcm_held_reg & dtcm_room;
   wire itcm_burst_gnt = itcm_dma_gnt & ~itcm_dbg;
   wire dtcm_burst_gnt = dtcm_dma_gnt & ~dtcm_dbg;
 
+  wire wr_itcm_gnt = itcm_burst_gnt & itcm_sel_wr;
+  wire rd_itcm_gnt = itcm_burst_gnt & rd_itcm & ~itcm_sel_wr;
   wire wr_dtcm_gnt = dtcm_burst_gnt & dtcm_sel_wr;
   wire rd_dtcm_gnt = dtcm_burst_gnt & rd_dtcm & ~dtcm_sel_wr;
 
-  assign wr_gnt = (itcm_burst_gnt & itcm_sel_wr) | wr_dtcm_gnt;
-  assign rd_gnt = (itcm_burst_gnt & rd_itcm & ~itcm_sel_wr) | rd_dtcm_gnt;
+  assign wr_gnt = wr_itcm_gnt | wr_dtcm_gnt;
+  assign rd_gnt = rd_itcm_gnt | rd_dtcm_gnt;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -391,12 +411,15 @@ module dkd_axi_slave (
     end
   end
 
+  // a debug word goes to the i-tcm as its lane pair with the strobes of that word only
+  wire [StrbW-1:0] dbg_pair_strb = dbg_addr[2] ? {dbg_wstrb, 4'd0} : {4'd0, dbg_wstrb};
+
   assign itcm_dma_req = rst_n & (wr_itcm | rd_itcm | itcm_dbg);
   assign itcm_dma_we = itcm_dbg ? dbg_we : itcm_sel_wr;
-  assign itcm_dma_addr = itcm_dbg ? dbg_addr[ItcmAw-1:2]
-                       : itcm_sel_wr ? wr_word_addr[ItcmAw-3:0] : rd_word_addr[ItcmAw-3:0];
-  assign itcm_dma_wdata = itcm_dbg ? dbg_wdata : wr_word_data;
-  assign itcm_dma_wstrb = itcm_dbg ? dbg_wstrb : wr_word_strb;
+  assign itcm_dma_addr = itcm_dbg ? dbg_addr[ItcmAw-1:3]
+                       : itcm_sel_wr ? wr_addr_reg[ItcmAw-1:3] : rd_addr_reg[ItcmAw-1:3];
+  assign itcm_dma_wdata = itcm_dbg ? {dbg_wdata, dbg_wdata} : wq_data;
+  assign itcm_dma_wstrb = itcm_dbg ? dbg_pair_strb : wq_strb;
 
   assign dtcm_dma_req = rst_n & (wr_dtcm | rd_dtcm | dtcm_dbg);
   assign dtcm_dma_we = dtcm_dbg ? dbg_we : dtcm_sel_wr;
@@ -404,112 +427,151 @@ module dkd_axi_slave (
   assign dtcm_dma_wdata = dtcm_dbg ? dbg_wdata : wr_word_data;
   assign dtcm_dma_wstrb = dtcm_dbg ? dbg_wstrb : wr_word_strb;
 
-  // d-tcm answers come in the order the port accepted the accesses
-  wire              dtcm_answer = dtcm_dma_rvalid | dtcm_dma_wdone;
+  // each tcm answers in the order its port accepted the accesses
+  wire                dtcm_answer = dtcm_dma_rvalid | dtcm_dma_wdone;
+  wire                itcm_answer = itcm_dma_rvalid | itcm_dma_wdone;
   /* verilator lint_off UNUSEDSIGNAL */
-  // at most three accesses are open, the checker watches the record
-  wire              ans_in_ready;
-  wire              ans_valid;
-  wire [CountW-1:0] ans_count;
+  // an answer always finds its record, the checker watches them
+  wire                dtcm_ans_valid;
+  wire                itcm_ans_valid;
+  wire [  CountW-1:0] dtcm_ans_count;
+  wire [  CountW-1:0] itcm_ans_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  AnsW-1:0] ans_data;
+  wire [DtcmAnsW-1:0] dtcm_ans_data;
+  wire [ItcmAnsW-1:0] itcm_ans_data;
 
   dkd_fifo #(
-      .WIDTH  (AnsW),
+      .WIDTH  (DtcmAnsW),
       .DEPTH  (AnsDepth),
       .COUNT_W(CountW)
-  ) u_ans (
+  ) u_dtcm_ans (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (dtcm_dma_gnt),
-      .in_ready (ans_in_ready),
+      .in_ready (dtcm_room),
       .in_data  ({dtcm_dbg, rd_last_word, ~rd_two_words, rd_left_reg == 8'd0, rd_id_reg}),
-      .out_valid(ans_valid),
+      .out_valid(dtcm_ans_valid),
       .out_ready(dtcm_answer),
-      .out_data (ans_data),
-      .count    (ans_count)
+      .out_data (dtcm_ans_data),
+      .count    (dtcm_ans_count)
   );
 
-  wire           ans_dbg = ans_data[AnsW-1];
-  wire           ans_last_word = ans_data[AnsW-2];
-  wire           ans_single = ans_data[AnsW-3];
-  wire           ans_last_beat = ans_data[AnsW-4];
-  wire [IdW-1:0] ans_id = ans_data[IdW-1:0];
-  wire           dtcm_burst_rvalid = dtcm_dma_rvalid & ~ans_dbg;
-  wire           dtcm_burst_wdone = dtcm_dma_wdone & ~ans_dbg;
+  dkd_fifo #(
+      .WIDTH  (ItcmAnsW),
+      .DEPTH  (AnsDepth),
+      .COUNT_W(CountW)
+  ) u_itcm_ans (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (itcm_dma_gnt),
+      .in_ready (itcm_room),
+      .in_data  ({itcm_dbg, rd_left_reg == 8'd0, rd_id_reg}),
+      .out_valid(itcm_ans_valid),
+      .out_ready(itcm_answer),
+      .out_data (itcm_ans_data),
+      .count    (itcm_ans_count)
+  );
+
+  wire dtcm_ans_dbg = dtcm_ans_data[DtcmAnsW-1];
+  wire dtcm_ans_last_word = dtcm_ans_data[DtcmAnsW-2];
+  wire dtcm_ans_single = dtcm_ans_data[DtcmAnsW-3];
+  wire dtcm_ans_last_beat = dtcm_ans_data[DtcmAnsW-4];
+  wire [IdW-1:0] dtcm_ans_id = dtcm_ans_data[IdW-1:0];
+  wire itcm_ans_dbg = itcm_ans_data[ItcmAnsW-1];
+  wire itcm_ans_last_beat = itcm_ans_data[ItcmAnsW-2];
+  wire [IdW-1:0] itcm_ans_id = itcm_ans_data[IdW-1:0];
+  wire dtcm_burst_rvalid = dtcm_dma_rvalid & ~dtcm_ans_dbg;
+  wire dtcm_burst_wdone = dtcm_dma_wdone & ~dtcm_ans_dbg;
+  wire itcm_burst_rvalid = itcm_dma_rvalid & ~itcm_ans_dbg;
+  wire itcm_burst_wdone = itcm_dma_wdone & ~itcm_ans_dbg;
+  wire burst_werr = (dtcm_burst_wdone & dtcm_dma_werr) | (itcm_burst_wdone & itcm_dma_werr);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_dtcm_open_reg <= 2'd0;
-      wr_dtcm_open_reg <= 2'd0;
+      rd_dtcm_open_reg <= 3'd0;
+      rd_itcm_open_reg <= 3'd0;
+      wr_dtcm_open_reg <= 3'd0;
+      wr_itcm_open_reg <= 3'd0;
+      wr_err_reg       <= 1'b0;
     end else begin
-      rd_dtcm_open_reg <= rd_dtcm_open_reg + {1'b0, rd_dtcm_gnt} - {1'b0, dtcm_burst_rvalid};
-      wr_dtcm_open_reg <= wr_dtcm_open_reg + {1'b0, wr_dtcm_gnt} - {1'b0, dtcm_burst_wdone};
+      rd_dtcm_open_reg <= rd_dtcm_open_reg + {2'b00, rd_dtcm_gnt} - {2'b00, dtcm_burst_rvalid};
+      rd_itcm_open_reg <= rd_itcm_open_reg + {2'b00, rd_itcm_gnt} - {2'b00, itcm_burst_rvalid};
+      wr_dtcm_open_reg <= wr_dtcm_open_reg + {2'b00, wr_dtcm_gnt} - {2'b00, dtcm_burst_wdone};
+      wr_itcm_open_reg <= wr_itcm_open_reg + {2'b00, wr_itcm_gnt} - {2'b00, itcm_burst_wdone};
+      if (aw_go) begin
+        wr_err_reg <= 1'b0;
+      end else if (burst_werr) begin
+        wr_err_reg <= 1'b1;
+      end
     end
   end
 
-  // debug completion, i-tcm one cycle after the grant and d-tcm at its answer
-  reg dbg_itcm_done_reg;
+  // debug completion at its answer, the i-tcm word taken from its pair
+  reg dbg_upper_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      dbg_itcm_done_reg <= 1'b0;
-    end else begin
-      dbg_itcm_done_reg <= itcm_dbg & itcm_dma_gnt;
+    if (itcm_dbg & itcm_dma_gnt) begin
+      dbg_upper_reg <= dbg_addr[2];
     end
   end
 
-  assign dbg_gnt   = (itcm_dbg & itcm_dma_gnt) | (dtcm_dbg & dtcm_dma_gnt);
-  assign dbg_done  = dbg_itcm_done_reg | (dtcm_answer & ans_dbg);
-  assign dbg_rdata = dbg_itcm_done_reg ? itcm_dma_rdata : dtcm_dma_rdata;
+  wire dtcm_dbg_done = dtcm_answer & dtcm_ans_dbg;
+  wire itcm_dbg_done = itcm_answer & itcm_ans_dbg;
+  wire [Xlen-1:0] itcm_dbg_word = dbg_upper_reg ? itcm_dma_rdata[DataW-1:Xlen]
+                                : itcm_dma_rdata[Xlen-1:0];
 
-  // i-tcm and decerr words return one cycle after they start
-  reg            ret_fast_reg;
-  reg            ret_itcm_reg;
-  reg            ret_decerr_reg;
-  reg            ret_last_word_reg;
-  reg            ret_single_reg;
-  reg            ret_last_beat_reg;
-  reg [ IdW-1:0] ret_id_reg;
-  reg [Xlen-1:0] ret_lower_reg;
+  assign dbg_gnt = (itcm_dbg & itcm_dma_gnt) | (dtcm_dbg & dtcm_dma_gnt);
+  assign dbg_done = dtcm_dbg_done | itcm_dbg_done;
+  assign dbg_rdata = itcm_dbg_done ? itcm_dbg_word : dtcm_dma_rdata;
+  assign dbg_err = itcm_dbg_done ? ((itcm_dma_rvalid & itcm_dma_rerr) | (itcm_dma_wdone & itcm_dma_werr))
+                 : dtcm_dbg_done & ((dtcm_dma_rvalid & dtcm_dma_rerr) | (dtcm_dma_wdone & dtcm_dma_werr));
+
+  // decerr beats return one cycle after they start
+  reg           ret_fast_reg;
+  reg           ret_last_beat_reg;
+  reg [IdW-1:0] ret_id_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ret_fast_reg <= 1'b0;
     end else begin
-      ret_fast_reg <= rd_word_go & ~rd_region_reg[1];
+      ret_fast_reg <= rd_decerr_go;
     end
   end
 
   always @(posedge clk) begin
-    if (rd_word_go) begin
-      ret_itcm_reg      <= rd_region_reg[0];
-      ret_decerr_reg    <= ~rd_to_tcm;
-      ret_last_word_reg <= rd_last_word;
-      ret_single_reg    <= ~rd_two_words;
+    if (rd_decerr_go) begin
       ret_last_beat_reg <= rd_left_reg == 8'd0;
       ret_id_reg        <= rd_id_reg;
     end
   end
 
-  // returned word, from the fast path or the d-tcm answer
-  wire ret_valid = ret_fast_reg | dtcm_burst_rvalid;
-  wire ret_decerr = ret_fast_reg & ret_decerr_reg;
-  wire ret_last_word = ret_fast_reg ? ret_last_word_reg : ans_last_word;
-  wire ret_single = ret_fast_reg ? ret_single_reg : ans_single;
-  wire ret_last_beat = ret_fast_reg ? ret_last_beat_reg : ans_last_beat;
-  wire [IdW-1:0] ret_id = ret_fast_reg ? ret_id_reg : ans_id;
-  wire [Xlen-1:0] ret_word = (ret_fast_reg & ret_itcm_reg) ? itcm_dma_rdata : dtcm_dma_rdata;
+  // returned word or pair, from a decerr beat or a tcm answer
+  reg [Xlen-1:0] ret_lower_reg;
+  reg ret_lower_err_reg;
+
+  wire ret_valid = ret_fast_reg | dtcm_burst_rvalid | itcm_burst_rvalid;
+  wire ret_last_word = ~dtcm_burst_rvalid | dtcm_ans_last_word;
+  wire                 ret_last_beat = ret_fast_reg ? ret_last_beat_reg
+                                     : itcm_burst_rvalid ? itcm_ans_last_beat : dtcm_ans_last_beat;
+  wire [IdW-1:0] ret_id = ret_fast_reg ? ret_id_reg : itcm_burst_rvalid ? itcm_ans_id : dtcm_ans_id;
+  wire [Xlen-1:0] ret_word = dtcm_dma_rdata;
+  wire ret_word_err = dtcm_dma_rerr | (~dtcm_ans_single & ret_lower_err_reg);
 
   always @(posedge clk) begin
-    if (ret_valid & ~ret_last_word) begin
-      ret_lower_reg <= ret_word;
+    if (dtcm_burst_rvalid & ~dtcm_ans_last_word) begin
+      ret_lower_reg     <= ret_word;
+      ret_lower_err_reg <= dtcm_dma_rerr;
     end
   end
 
-  wire [DataW-1:0] ret_beat = ret_decerr ? {DataW{1'b0}}
-                            : ret_single ? {ret_word, ret_word} : {ret_word, ret_lower_reg};
-  wire [1:0] ret_resp = ret_decerr ? `DKD_AXI_RESP_DECERR : `DKD_AXI_RESP_OKAY;
+  wire [DataW-1:0] dtcm_beat = dtcm_ans_single ? {ret_word, ret_word} : {ret_word, ret_lower_reg};
+  wire [DataW-1:0] ret_beat = ret_fast_reg ? {DataW{1'b0}}
+                            : itcm_burst_rvalid ? itcm_dma_rdata : dtcm_beat;
+  wire ret_err = itcm_burst_rvalid ? itcm_dma_rerr : ret_word_err;
+  wire [1:0] ret_resp = ret_fast_reg ?
+  `DKD_AXI_RESP_DECERR
+  : ret_err ? `DKD_AXI_RESP_SLVERR : `DKD_AXI_RESP_OKAY;
 
   assign rq_push = ret_valid & ret_last_word;
 

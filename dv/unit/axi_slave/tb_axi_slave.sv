@@ -44,11 +44,14 @@ module tb_axi_slave;
   logic itcm_req;
   logic itcm_gnt = 1'b0;
   logic itcm_we;
-  logic [13:0] itcm_addr;
-  logic [31:0] itcm_wdata;
-  logic [3:0] itcm_wstrb;
+  logic [12:0] itcm_addr;
+  logic [63:0] itcm_wdata;
+  logic [7:0] itcm_wstrb;
   logic itcm_rvalid = 1'b0;
-  logic [31:0] itcm_rdata = '0;
+  logic [63:0] itcm_rdata = '0;
+  logic itcm_rerr = 1'b0;
+  logic itcm_wdone = 1'b0;
+  logic itcm_werr = 1'b0;
   logic dtcm_req;
   logic dtcm_gnt = 1'b0;
   logic dtcm_we;
@@ -57,7 +60,9 @@ module tb_axi_slave;
   logic [3:0] dtcm_wstrb;
   logic dtcm_rvalid = 1'b0;
   logic [31:0] dtcm_rdata = '0;
+  logic dtcm_rerr = 1'b0;
   logic dtcm_wdone = 1'b0;
+  logic dtcm_werr = 1'b0;
 
   logic dbg_req = 1'b0;
   logic dbg_itcm = 1'b0;
@@ -68,6 +73,7 @@ module tb_axi_slave;
   logic dbg_gnt;
   logic dbg_done;
   logic [31:0] dbg_rdata;
+  logic dbg_err;
 
   dkd_axi_slave dut (
       .clk            (clk),
@@ -109,6 +115,9 @@ module tb_axi_slave;
       .itcm_dma_wstrb (itcm_wstrb),
       .itcm_dma_rvalid(itcm_rvalid),
       .itcm_dma_rdata (itcm_rdata),
+      .itcm_dma_rerr  (itcm_rerr),
+      .itcm_dma_wdone (itcm_wdone),
+      .itcm_dma_werr  (itcm_werr),
       .dtcm_dma_req   (dtcm_req),
       .dtcm_dma_gnt   (dtcm_gnt),
       .dtcm_dma_we    (dtcm_we),
@@ -117,7 +126,9 @@ module tb_axi_slave;
       .dtcm_dma_wstrb (dtcm_wstrb),
       .dtcm_dma_rvalid(dtcm_rvalid),
       .dtcm_dma_rdata (dtcm_rdata),
+      .dtcm_dma_rerr  (dtcm_rerr),
       .dtcm_dma_wdone (dtcm_wdone),
+      .dtcm_dma_werr  (dtcm_werr),
       .dbg_req        (dbg_req),
       .dbg_itcm       (dbg_itcm),
       .dbg_we         (dbg_we),
@@ -126,7 +137,8 @@ module tb_axi_slave;
       .dbg_wstrb      (dbg_wstrb),
       .dbg_gnt        (dbg_gnt),
       .dbg_done       (dbg_done),
-      .dbg_rdata      (dbg_rdata)
+      .dbg_rdata      (dbg_rdata),
+      .dbg_err        (dbg_err)
   );
 
   always #5 clk = ~clk;
@@ -137,62 +149,122 @@ module tb_axi_slave;
     if (cycle > Watchdog) $fatal(1, "watchdog expired");
   end
 
-  // tcm models: the array behind each port and the reference the testbench keeps
-  logic [31:0] itcm_mem[ItcmBytes/4];
+  // tcm models: the array and codeword marks behind each port, and the reference that the
+  // testbench keeps. a codeword marked bad reads as uncorrectable until a whole write
+  logic [63:0] itcm_mem[ItcmBytes/8];
   logic [31:0] dtcm_mem[DtcmBytes/4];
+  bit itcm_bad[ItcmBytes/8];
+  bit dtcm_bad[DtcmBytes/4];
   logic [7:0] ref_itcm[ItcmBytes];
   logic [7:0] ref_dtcm[DtcmBytes];
+  bit ref_itcm_bad[ItcmBytes/8];
+  bit ref_dtcm_bad[DtcmBytes/4];
 
   int itcm_gnt_percent = 60;
   int dtcm_gnt_percent = 60;
+  int itcm_extra_max = 3;
   int dtcm_extra_max = 3;
   int n_tcm_writes = 0;
   int n_tcm_reads = 0;
   int n_reset_writes = 0;
+  int n_itcm_access = 0;
+  int n_tcm_rerr = 0;
+  int n_tcm_werr = 0;
 
-  // i-tcm model, random grants and read data one cycle after the grant
-  always @(negedge clk) begin
-    logic itcm_read_now;
-    logic [13:0] itcm_read_addr;
-    itcm_read_now = 1'b0;
-    #1;
-    if (!rst_n && (itcm_req || dtcm_req)) n_reset_writes++;
-    itcm_gnt = itcm_req && ($urandom_range(99) < itcm_gnt_percent);
-    if (itcm_gnt) begin
-      if (itcm_we) begin
-        for (int b = 0; b < 4; b++)
-        if (itcm_wstrb[b]) itcm_mem[itcm_addr][b*8+:8] = itcm_wdata[b*8+:8];
-        n_tcm_writes++;
-      end else begin
-        itcm_read_now  = 1'b1;
-        itcm_read_addr = itcm_addr;
-      end
-    end
-    @(posedge clk);
-    #1;
-    itcm_rvalid = itcm_read_now;
-    itcm_rdata  = itcm_read_now ? itcm_mem[itcm_read_addr] : $urandom;
-    if (itcm_read_now) n_tcm_reads++;
-  end
-
-  // d-tcm model. the grant depends only on the model's own state and at most
-  // three accesses are open. each reaches its bank after a random wait and is
-  // answered in the next cycle, in the order accepted
   typedef struct {
     logic        we;
-    logic [14:0] addr;
-    logic [31:0] wdata;
-    logic [3:0]  wstrb;
+    int unsigned addr;
+    logic [63:0] wdata;
+    logic [7:0]  wstrb;
     int unsigned serial;
     int unsigned bank_cycle;
-  } dtcm_access_t;
+  } tcm_access_t;
 
-  dtcm_access_t dtcm_queue[$];
+  always @(negedge clk) begin
+    #1;
+    if (!rst_n && (itcm_req || dtcm_req)) n_reset_writes++;
+  end
+
+  // each model grants at random, takes the access to its array after a random wait, a
+  // partial write two cycles later, and answers in the next cycle, in the order accepted
+  tcm_access_t itcm_queue[$];
+  bit itcm_debug_serial[int unsigned];
+  int unsigned itcm_accepted = 0;
+  int unsigned itcm_answer_serial = 0;
+  logic itcm_rvalid_next = 1'b0;
+  logic itcm_wdone_next = 1'b0;
+  logic itcm_err_next = 1'b0;
+  logic [63:0] itcm_rdata_next;
+  int unsigned itcm_serial_next;
+
+  always @(negedge clk) begin
+    #1;
+    if (!rst_n) begin
+      itcm_queue.delete();
+      itcm_gnt = 1'b0;
+      itcm_rvalid = 1'b0;
+      itcm_wdone = 1'b0;
+      itcm_rvalid_next = 1'b0;
+      itcm_wdone_next = 1'b0;
+    end else begin
+      itcm_rvalid = itcm_rvalid_next;
+      itcm_wdone = itcm_wdone_next;
+      itcm_rdata = itcm_rvalid_next ? itcm_rdata_next : {$urandom, $urandom};
+      itcm_rerr = itcm_rvalid_next ? itcm_err_next : 1'($urandom);
+      itcm_werr = itcm_wdone_next ? itcm_err_next : 1'($urandom);
+      itcm_answer_serial = itcm_serial_next;
+      if (itcm_rvalid) n_tcm_reads++;
+
+      itcm_gnt = itcm_req && ($urandom_range(99) < itcm_gnt_percent);
+      if (itcm_gnt) begin
+        tcm_access_t a;
+        a.we = itcm_we;
+        a.addr = itcm_addr;
+        a.wdata = itcm_wdata;
+        a.wstrb = itcm_wstrb;
+        a.serial = itcm_accepted++;
+        a.bank_cycle = cycle + $urandom_range(itcm_extra_max);
+        if (itcm_we && itcm_wstrb != 8'hFF) a.bank_cycle += 2;
+        itcm_queue.push_back(a);
+        n_itcm_access++;
+      end
+
+      itcm_rvalid_next = 1'b0;
+      itcm_wdone_next  = 1'b0;
+      if (itcm_queue.size() != 0 && itcm_queue[0].bank_cycle <= cycle) begin
+        tcm_access_t a;
+        a = itcm_queue.pop_front();
+        itcm_err_next = itcm_bad[a.addr];
+        if (a.we) begin
+          if (a.wstrb == 8'hFF) begin
+            itcm_bad[a.addr] = 1'b0;
+            itcm_err_next = 1'b0;
+          end else if (itcm_bad[a.addr]) begin
+            a.wstrb = 8'h00;
+          end
+          for (int b = 0; b < 8; b++) if (a.wstrb[b]) itcm_mem[a.addr][b*8+:8] = a.wdata[b*8+:8];
+          itcm_wdone_next = 1'b1;
+          n_tcm_writes++;
+        end else begin
+          itcm_rdata_next  = itcm_err_next ? {$urandom, $urandom} : itcm_mem[a.addr];
+          itcm_rvalid_next = 1'b1;
+        end
+        if (itcm_err_next) begin
+          if (a.we) n_tcm_werr++;
+          else n_tcm_rerr++;
+        end
+        itcm_serial_next = a.serial;
+      end
+    end
+  end
+
+  tcm_access_t dtcm_queue[$];
   bit dtcm_debug_serial[int unsigned];
   int unsigned dtcm_accepted = 0;
   int unsigned dtcm_answer_serial = 0;
   logic dtcm_rvalid_next = 1'b0;
   logic dtcm_wdone_next = 1'b0;
+  logic dtcm_err_next = 1'b0;
   logic [31:0] dtcm_rdata_next;
   int unsigned dtcm_serial_next;
 
@@ -209,17 +281,18 @@ module tb_axi_slave;
       dtcm_rvalid = dtcm_rvalid_next;
       dtcm_wdone = dtcm_wdone_next;
       dtcm_rdata = dtcm_rvalid_next ? dtcm_rdata_next : $urandom;
+      dtcm_rerr = dtcm_rvalid_next ? dtcm_err_next : 1'($urandom);
+      dtcm_werr = dtcm_wdone_next ? dtcm_err_next : 1'($urandom);
       dtcm_answer_serial = dtcm_serial_next;
       if (dtcm_rvalid) n_tcm_reads++;
 
-      dtcm_gnt = dtcm_req && (dtcm_queue.size() + int'(dtcm_rvalid | dtcm_wdone) < 3)
-          && ($urandom_range(99) < dtcm_gnt_percent);
+      dtcm_gnt = dtcm_req && ($urandom_range(99) < dtcm_gnt_percent);
       if (dtcm_gnt) begin
-        dtcm_access_t a;
+        tcm_access_t a;
         a.we = dtcm_we;
         a.addr = dtcm_addr;
-        a.wdata = dtcm_wdata;
-        a.wstrb = dtcm_wstrb;
+        a.wdata = {32'd0, dtcm_wdata};
+        a.wstrb = {4'd0, dtcm_wstrb};
         a.serial = dtcm_accepted++;
         a.bank_cycle = cycle + 1 + $urandom_range(dtcm_extra_max);
         if (dtcm_we && dtcm_wstrb != 4'hF) a.bank_cycle++;
@@ -229,22 +302,33 @@ module tb_axi_slave;
       dtcm_rvalid_next = 1'b0;
       dtcm_wdone_next  = 1'b0;
       if (dtcm_queue.size() != 0 && dtcm_queue[0].bank_cycle <= cycle) begin
-        dtcm_access_t a;
+        tcm_access_t a;
         a = dtcm_queue.pop_front();
+        dtcm_err_next = dtcm_bad[a.addr];
         if (a.we) begin
+          if (a.wstrb == 8'h0F) begin
+            dtcm_bad[a.addr] = 1'b0;
+            dtcm_err_next = 1'b0;
+          end else if (dtcm_bad[a.addr]) begin
+            a.wstrb = 8'h00;
+          end
           for (int b = 0; b < 4; b++) if (a.wstrb[b]) dtcm_mem[a.addr][b*8+:8] = a.wdata[b*8+:8];
           dtcm_wdone_next = 1'b1;
           n_tcm_writes++;
         end else begin
-          dtcm_rdata_next  = dtcm_mem[a.addr];
+          dtcm_rdata_next  = dtcm_err_next ? $urandom : dtcm_mem[a.addr];
           dtcm_rvalid_next = 1'b1;
+        end
+        if (dtcm_err_next) begin
+          if (a.we) n_tcm_werr++;
+          else n_tcm_rerr++;
         end
         dtcm_serial_next = a.serial;
       end
     end
   end
 
-  // a write response leaves only once the burst's d-tcm writes are in the array
+  // a write response leaves only once every write of its burst is in an array
   int n_b_checked = 0;
 
   always @(negedge clk) begin
@@ -253,6 +337,11 @@ module tb_axi_slave;
       foreach (dtcm_queue[i]) begin
         if (dtcm_queue[i].we && !dtcm_debug_serial.exists(dtcm_queue[i].serial)) begin
           $fatal(1, "write response with the d-tcm write to word %h still open", dtcm_queue[i].addr);
+        end
+      end
+      foreach (itcm_queue[i]) begin
+        if (itcm_queue[i].we && !itcm_debug_serial.exists(itcm_queue[i].serial)) begin
+          $fatal(1, "write response with the i-tcm write to pair %h still open", itcm_queue[i].addr);
         end
       end
       n_b_checked++;
@@ -297,8 +386,40 @@ module tb_axi_slave;
   endfunction
 
   function automatic logic [7:0] mem_byte(logic [31:0] addr);
-    if (in_itcm(addr)) return itcm_mem[(addr-ItcmBase)/4][(addr%4)*8+:8];
+    if (in_itcm(addr)) return itcm_mem[(addr-ItcmBase)/8][(addr%8)*8+:8];
     return dtcm_mem[(addr-DtcmBase)/4][(addr%4)*8+:8];
+  endfunction
+
+  // the codeword holding a byte: an i-tcm lane pair or a d-tcm word
+  function automatic bit ref_bad(logic [31:0] addr);
+    if (in_itcm(addr)) return ref_itcm_bad[(addr-ItcmBase)/8];
+    return ref_dtcm_bad[(addr-DtcmBase)/4];
+  endfunction
+
+  // reference write of one beat at its 8-byte base, one codeword in the i-tcm and two in
+  // the d-tcm. a partial write into a bad codeword is refused and leaves it as it is
+  function automatic bit ref_write(logic [31:0] base, logic [7:0] strobes, logic [63:0] data);
+    bit refused = 1'b0;
+    if (in_itcm(base)) begin
+      int pair = (base - ItcmBase) / 8;
+      if (strobes == 8'h00) return 1'b0;
+      if (strobes == 8'hFF) ref_itcm_bad[pair] = 1'b0;
+      else if (ref_itcm_bad[pair]) return 1'b1;
+      for (int l = 0; l < 8; l++) if (strobes[l]) ref_itcm[base-ItcmBase+l] = data[l*8+:8];
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        int word = (base - DtcmBase) / 4 + h;
+        logic [3:0] word_strobes = strobes[h*4+:4];
+        if (word_strobes == 4'h0) continue;
+        if (word_strobes == 4'hF) ref_dtcm_bad[word] = 1'b0;
+        else if (ref_dtcm_bad[word]) begin
+          refused = 1'b1;
+          continue;
+        end
+        for (int b = 0; b < 4; b++) if (word_strobes[b]) ref_dtcm[word*4+b] = data[(h*4+b)*8+:8];
+      end
+    end
+    return refused;
   endfunction
 
   // burst descriptor
@@ -359,6 +480,11 @@ module tb_axi_slave;
 
   int n_writes = 0;
   int n_reads = 0;
+  int n_read_slverr = 0;
+  int n_write_slverr = 0;
+  int n_itcm_partial = 0;
+  int n_debug_err = 0;
+  int itcm_access_expected = 0;
   int n_decerr = 0;
   int n_beats_checked = 0;
   int n_narrow = 0;
@@ -446,20 +572,21 @@ module tb_axi_slave;
     @(negedge clk);
     bready = 1'b0;
     if (resp_id !== b.id) $fatal(1, "write response id %h, expected %h", resp_id, b.id);
-    if (resp !== (mapped ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR)) begin
-      $fatal(1, "write to %h answered %0d", b.addr, resp);
-    end
     if (mapped) begin
+      bit refused = 1'b0;
       for (int n = 0; n <= b.len; n++) begin
-        logic [31:0] addr = beat_addr(b.addr, b.len, b.size, b.burst, n);
-        logic [31:0] base = addr & ~32'h7;
-        for (int l = 0; l < 8; l++) begin
-          if (strobes[n][l]) begin
-            if (in_itcm(base + l)) ref_itcm[base+l-ItcmBase] = beats[n][l*8+:8];
-            else ref_dtcm[base+l-DtcmBase] = beats[n][l*8+:8];
-          end
+        logic [31:0] base = beat_addr(b.addr, b.len, b.size, b.burst, n) & ~32'h7;
+        if (ref_write(base, strobes[n], beats[n])) refused = 1'b1;
+        if (in_itcm(base) && strobes[n] != 8'h00) begin
+          itcm_access_expected++;
+          if (strobes[n] != 8'hFF) n_itcm_partial++;
         end
       end
+      if (resp !== (refused ? `DKD_AXI_RESP_SLVERR : `DKD_AXI_RESP_OKAY)) begin
+        $fatal(1, "write to %h answered %0d, expected %0d", b.addr, resp,
+               refused ? `DKD_AXI_RESP_SLVERR : `DKD_AXI_RESP_OKAY);
+      end
+      if (refused) n_write_slverr++;
       for (int n = 0; n <= b.len; n++) begin
         logic [31:0] base = beat_addr(b.addr, b.len, b.size, b.burst, n) & ~32'h7;
         for (int l = 0; l < 8; l++) begin
@@ -469,6 +596,7 @@ module tb_axi_slave;
         end
       end
     end else begin
+      if (resp !== `DKD_AXI_RESP_DECERR) $fatal(1, "write to %h answered %0d", b.addr, resp);
       n_decerr++;
     end
     if (b.size < 3) n_narrow++;
@@ -515,12 +643,23 @@ module tb_axi_slave;
     logic [31:0] addr = beat_addr(b.addr, b.len, b.size, b.burst, n);
     logic [7:0] lanes = beat_lanes(addr, b.size);
     logic [31:0] base = addr & ~32'h7;
+    bit bad = 1'b0;
+    logic [1:0] expected = `DKD_AXI_RESP_DECERR;
     if (rid !== b.id) $fatal(1, "read id %h, expected %h", rid, b.id);
     if (rlast !== (n == 32'(b.len))) $fatal(1, "rlast %b on beat %0d of %0d", rlast, n, b.len);
-    if (rresp !== (mapped ? `DKD_AXI_RESP_OKAY : `DKD_AXI_RESP_DECERR)) begin
-      $fatal(1, "read of %h answered %0d", b.addr, rresp);
+    if (in_itcm(addr)) begin
+      bad = ref_bad(base);
+      itcm_access_expected++;
+    end else if (mapped) begin
+      bad = (b.size == 3'd3) ? (ref_bad(base) || ref_bad(base + 4)) : ref_bad(addr);
     end
-    if (mapped) begin
+    if (mapped) expected = bad ? `DKD_AXI_RESP_SLVERR : `DKD_AXI_RESP_OKAY;
+    if (rresp !== expected) begin
+      $fatal(1, "read beat %0d of burst at %h (size %0d) answered %0d, expected %0d", n, b.addr,
+             b.size, rresp, expected);
+    end
+    if (bad) n_read_slverr++;
+    if (mapped && !bad) begin
       for (int l = 0; l < 8; l++) begin
         if (lanes[l] && rdata[l*8+:8] !== ref_byte(base + l)) begin
           $fatal(1,
@@ -602,6 +741,11 @@ module tb_axi_slave;
     bit itcm = in_itcm(addr);
     logic [31:0] value = $urandom;
     logic [3:0] strobes = (write && $urandom_range(2) == 0) ? 4'($urandom) : 4'hF;
+    logic [7:0] pair_strobes = addr[2] ? {strobes, 4'h0} : {4'h0, strobes};
+    // an i-tcm debug write is a partial write of its pair, so a bad pair refuses it
+    bit bad = ref_bad(addr);
+    bit full = !itcm && strobes == 4'hF;
+    bit err_expected = bad && !(write && full);
     int unsigned serial = 0;
     int waited = 0;
     @(negedge clk);
@@ -618,7 +762,17 @@ module tb_axi_slave;
       if (++waited > DebugWaitLimit) $fatal(1, "debug access to %h waited %0d cycles", addr, waited);
     end
     if (waited > debug_wait_most) debug_wait_most = waited;
-    if (!itcm) begin
+    if (itcm) begin
+      if (itcm_addr !== 13'((addr - ItcmBase) / 8) || itcm_we !== write) begin
+        $fatal(1, "i-tcm debug access to %h sent to pair %h", addr, itcm_addr);
+      end
+      if (write && (itcm_wstrb !== pair_strobes || itcm_wdata[addr[2]*32+:32] !== value)) begin
+        $fatal(1, "i-tcm debug write of %h sent with strobes %b", addr, itcm_wstrb);
+      end
+      serial = itcm_accepted - 1;
+      itcm_debug_serial[serial] = 1'b1;
+      itcm_access_expected++;
+    end else begin
       serial = dtcm_accepted - 1;
       dtcm_debug_serial[serial] = 1'b1;
     end
@@ -630,25 +784,39 @@ module tb_axi_slave;
     forever begin
       #2;
       if (dbg_done) break;
-      if (itcm) $fatal(1, "i-tcm debug access not done one cycle after its grant");
       @(negedge clk);
       if (++waited > DebugWaitLimit) $fatal(1, "debug access to %h not done", addr);
     end
-    if (!itcm) begin
+    if (itcm) begin
+      if (itcm_answer_serial != serial || !(write ? itcm_wdone : itcm_rvalid)) begin
+        $fatal(1, "debug access %0d to %h done on the i-tcm answer to access %0d", serial, addr,
+               itcm_answer_serial);
+      end
+    end else begin
       if (dtcm_answer_serial != serial || !(write ? dtcm_wdone : dtcm_rvalid)) begin
-        $fatal(1, "debug access %0d to %h done on the answer to access %0d", serial, addr,
+        $fatal(1, "debug access %0d to %h done on the d-tcm answer to access %0d", serial, addr,
                dtcm_answer_serial);
       end
     end
-    for (int b = 0; b < 4; b++) begin
-      if (write && strobes[b]) begin
+    if (dbg_err !== err_expected) begin
+      $fatal(1, "debug %s of %h ended with error %b, expected %b", write ? "write" : "read", addr,
+             dbg_err, err_expected);
+    end
+    if (err_expected) n_debug_err++;
+    if (write && !err_expected) begin
+      if (full) ref_dtcm_bad[(addr-DtcmBase)/4] = 1'b0;
+      for (int b = 0; b < 4; b++) begin
+        if (!strobes[b]) continue;
         if (itcm) ref_itcm[addr-ItcmBase+b] = value[b*8+:8];
         else ref_dtcm[addr-DtcmBase+b] = value[b*8+:8];
       end
+    end
+    for (int b = 0; b < 4; b++) begin
       if (write && mem_byte(addr + b) !== ref_byte(addr + b)) begin
-        $fatal(1, "debug write of %h done before the word was written", addr);
+        $fatal(1, "debug write of %h done before the word was written, or written after an error",
+               addr);
       end
-      if (!write && dbg_rdata[b*8+:8] !== ref_byte(addr + b)) begin
+      if (!write && !err_expected && dbg_rdata[b*8+:8] !== ref_byte(addr + b)) begin
         $fatal(1, "debug read of %h returned %h", addr, dbg_rdata);
       end
     end
@@ -675,25 +843,49 @@ module tb_axi_slave;
   endfunction
 
   task automatic compare_memories();
-    for (int w = 0; w < ItcmBytes / 4; w++) begin
-      for (int b = 0; b < 4; b++) begin
-        if (itcm_mem[w][b*8+:8] !== ref_itcm[w*4+b]) $fatal(1, "i-tcm byte %h differs", w * 4 + b);
+    for (int p = 0; p < ItcmBytes / 8; p++) begin
+      if (itcm_bad[p] != ref_itcm_bad[p]) $fatal(1, "i-tcm pair %h marked %b", p * 8, itcm_bad[p]);
+      for (int b = 0; b < 8; b++) begin
+        if (itcm_mem[p][b*8+:8] !== ref_itcm[p*8+b]) $fatal(1, "i-tcm byte %h differs", p * 8 + b);
       end
     end
     for (int w = 0; w < DtcmBytes / 4; w++) begin
+      if (dtcm_bad[w] != ref_dtcm_bad[w])
+        $fatal(1, "d-tcm word %h marked %b", DtcmBase + w * 4, dtcm_bad[w]);
       for (int b = 0; b < 4; b++) begin
         if (dtcm_mem[w][b*8+:8] !== ref_dtcm[w*4+b])
           $fatal(1, "d-tcm byte %h differs", DtcmBase + w * 4 + b);
       end
     end
+    if (n_itcm_access != itcm_access_expected) begin
+      $fatal(1, "%0d i-tcm accesses, expected one a beat and one a debug word, %0d", n_itcm_access,
+             itcm_access_expected);
+    end
   endtask
 
   // after a reset in mid-burst the reference takes what reached the arrays
   task automatic resync_reference();
-    for (int w = 0; w < ItcmBytes / 4; w++)
-      for (int b = 0; b < 4; b++) ref_itcm[w*4+b] = itcm_mem[w][b*8+:8];
-    for (int w = 0; w < DtcmBytes / 4; w++)
+    for (int p = 0; p < ItcmBytes / 8; p++) begin
+      ref_itcm_bad[p] = itcm_bad[p];
+      for (int b = 0; b < 8; b++) ref_itcm[p*8+b] = itcm_mem[p][b*8+:8];
+    end
+    for (int w = 0; w < DtcmBytes / 4; w++) begin
+      ref_dtcm_bad[w] = dtcm_bad[w];
       for (int b = 0; b < 4; b++) ref_dtcm[w*4+b] = dtcm_mem[w][b*8+:8];
+    end
+    itcm_access_expected = n_itcm_access;
+  endtask
+
+  // every eighth codeword starts out uncorrectable
+  task automatic plant_errors(int one_in);
+    for (int p = 0; p < ItcmBytes / 8; p++) begin
+      itcm_bad[p] = ($urandom_range(one_in - 1) == 0);
+      ref_itcm_bad[p] = itcm_bad[p];
+    end
+    for (int w = 0; w < DtcmBytes / 4; w++) begin
+      dtcm_bad[w] = ($urandom_range(one_in - 1) == 0);
+      ref_dtcm_bad[w] = dtcm_bad[w];
+    end
   endtask
 
   task automatic idle_bus();
@@ -707,14 +899,15 @@ module tb_axi_slave;
 
   initial begin
     void'($urandom(32'h5eed_0001));
-    for (int w = 0; w < ItcmBytes / 4; w++) begin
-      itcm_mem[w] = $urandom;
-      for (int b = 0; b < 4; b++) ref_itcm[w*4+b] = itcm_mem[w][b*8+:8];
+    for (int p = 0; p < ItcmBytes / 8; p++) begin
+      itcm_mem[p] = {$urandom, $urandom};
+      for (int b = 0; b < 8; b++) ref_itcm[p*8+b] = itcm_mem[p][b*8+:8];
     end
     for (int w = 0; w < DtcmBytes / 4; w++) begin
       dtcm_mem[w] = $urandom;
       for (int b = 0; b < 4; b++) ref_dtcm[w*4+b] = dtcm_mem[w][b*8+:8];
     end
+    plant_errors(8);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -860,8 +1053,14 @@ module tb_axi_slave;
              n_narrow, n_wrap, n_fixed, n_partial_strobe, n_tcm_writes, n_tcm_reads);
     $display("region switches %0d, write responses checked %0d, debug words %0d i-tcm %0d d-tcm, longest debug wait %0d",
              n_region_switches, n_b_checked, n_debug_itcm, n_debug_dtcm, debug_wait_most);
+    $display("read beats with SLVERR %0d, write bursts with SLVERR %0d, partial i-tcm pair writes %0d, debug errors %0d",
+             n_read_slverr, n_write_slverr, n_itcm_partial, n_debug_err);
+    $display("tcm answers with an uncorrectable read %0d, refused writes %0d", n_tcm_rerr,
+             n_tcm_werr);
     if (n_decerr < 20 || n_narrow < 100 || n_wrap < 50 || n_fixed < 20 || n_partial_strobe < 100
-        || n_region_switches < 300 || n_debug_itcm < 100 || n_debug_dtcm < 100) begin
+        || n_region_switches < 300 || n_debug_itcm < 100 || n_debug_dtcm < 100
+        || n_read_slverr < 50 || n_write_slverr < 20 || n_itcm_partial < 50 || n_debug_err < 10)
+    begin
       $fatal(1, "stimulus did not reach every case");
     end
     $display("TEST PASSED");
