@@ -10,8 +10,11 @@ module dkd_apb_regs_chk (
     input logic        apb_go,
     input logic        core_go,
     input logic        apb_busy_reg,
+    input logic        apb_hold,
+    input logic        walk_running,
     input logic [31:0] local_rdata_reg,
     input logic [31:0] count_rdata,
+    input logic [31:0] ecc_rdata,
     input logic [31:0] intc_rdata,
     input logic [31:0] debug_rdata
 );
@@ -31,6 +34,12 @@ module dkd_apb_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_pready |-> s_apb_psel && s_apb_penable && apb_busy_reg);
 
+  // a resume, step or primary select from apb is not taken while a walk runs
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_go |-> !apb_hold);
+  a_hold_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_hold |-> walk_running);
+
   // a core request is answered exactly two cycles after it is taken
   a_core_answer :
   assert property (@(posedge clk) disable iff (!rst_n) sr_rvalid == ($past(
@@ -42,7 +51,7 @@ module dkd_apb_regs_chk (
   // at most one block answers
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {|local_rdata_reg, |count_rdata, |intc_rdata, |debug_rdata}
+      {|local_rdata_reg, |count_rdata, |ecc_rdata, |intc_rdata, |debug_rdata}
   ));
 
 endmodule
@@ -59,8 +68,11 @@ bind dkd_apb_regs dkd_apb_regs_chk u_apb_regs_chk (
     .apb_go         (apb_go),
     .core_go        (core_go),
     .apb_busy_reg   (apb_busy_reg),
+    .apb_hold       (apb_hold),
+    .walk_running   (walk_running),
     .local_rdata_reg(local_rdata_reg),
     .count_rdata    (count_rdata),
+    .ecc_rdata      (ecc_rdata),
     .intc_rdata     (intc_rdata),
     .debug_rdata    (debug_rdata)
 );

@@ -98,6 +98,7 @@ module dkd_apb_regs (
     input  wire                    tcm_gnt,
     input  wire                    tcm_done,
     input  wire [            31:0] tcm_rdata,
+    input  wire                    tcm_err,
     output wire                    bus_req,
     output wire                    bus_write,
     output wire [            31:0] bus_addr,
@@ -106,7 +107,29 @@ module dkd_apb_regs (
     input  wire                    bus_accept,
     input  wire                    bus_done,
     input  wire [            31:0] bus_rdata,
-    input  wire                    bus_err
+    input  wire                    bus_err,
+
+    // tcm error checking
+    output wire                    dtcm_ecc_en,
+    output wire                    dtcm_inject_arm,
+    output wire                    dtcm_inject_double,
+    input  wire                    dtcm_inject_done,
+    output wire                    dtcm_walk_start,
+    input  wire                    dtcm_walk_busy,
+    input  wire [             2:0] dtcm_ecc_corr_count,
+    input  wire                    dtcm_ecc_uncorr,
+    input  wire [`DKD_DTCM_AW-1:2] dtcm_ecc_addr,
+    output wire                    itcm_ecc_en,
+    output wire                    itcm_inject_arm,
+    output wire                    itcm_inject_double,
+    input  wire                    itcm_inject_done,
+    output wire                    itcm_walk_start,
+    input  wire                    itcm_walk_busy,
+    input  wire [             2:0] itcm_ecc_corr_count,
+    input  wire                    itcm_ecc_uncorr,
+    input  wire [`DKD_ITCM_AW-1:3] itcm_ecc_addr,
+    output wire                    ecc_corrected,
+    output wire                    ecc_uncorrected
 );
 
   localparam integer NumCtx = `DKD_NCTX;
@@ -115,6 +138,7 @@ module dkd_apb_regs (
   localparam integer AddrW = `DKD_SYS_AW;
   localparam [15:0] LocalBase = `DKD_SR_ID;
   localparam [15:0] CountBase = `DKD_SR_CNT_CTRL;
+  localparam [15:0] EccBase = `DKD_SR_ECC_CTRL;
   localparam [15:0] IntcBase = `DKD_SR_INTC_CFG0;
   localparam [15:0] DebugBase = `DKD_SR_DBG_CTX0;
   localparam [15:0] OffId = `DKD_SR_ID;
@@ -147,6 +171,10 @@ module dkd_apb_regs (
 
   wire [      31:0] count_rdata;
   wire              count_err;
+  wire [      31:0] ecc_rdata;
+  wire              ecc_err;
+  wire              walk_running;
+  wire              apb_hold;
   wire [      31:0] intc_rdata;
   wire              intc_err;
   wire [      31:0] debug_rdata;
@@ -159,7 +187,7 @@ module dkd_apb_regs (
   // requesters, the core path first
   wire              apb_access = s_apb_psel & s_apb_penable & ~apb_busy_reg;
   wire              core_go = sr_valid & rst_n;
-  wire              apb_go = apb_access & rst_n & ~sr_valid;
+  wire              apb_go = apb_access & rst_n & ~sr_valid & ~apb_hold;
   // a debug data access answers apb later, with its own data and error
   wire              apb_done = (resp_valid_reg & resp_apb_reg & ~resp_long_reg) | long_done;
 
@@ -195,13 +223,24 @@ module dkd_apb_regs (
     end
   end
 
+  // a resume, a step or a primary select from apb waits until a running walk has ended
+  wire [15:0] apb_offset = {s_apb_paddr[15:2], 2'b00};
+  wire apb_run_write = s_apb_pwrite & s_apb_pstrb[0];
+  wire apb_primary = apb_run_write & (apb_offset == OffPrimary);
+  wire apb_in_debug = (apb_offset[15:12] == DebugBase[15:12]) & (apb_offset[11:10] == 2'b00);
+  wire apb_ctrl = apb_in_debug & (apb_offset[7:0] == `DKD_SR_DBG_CTRL);
+  wire apb_resume = s_apb_pwdata[`DKD_DBG_CTRL_RESUME] | s_apb_pwdata[`DKD_DBG_CTRL_STEP];
+  wire apb_run = apb_run_write & apb_ctrl & ~s_apb_pwdata[`DKD_DBG_CTRL_HALT] & apb_resume;
+  assign apb_hold = walk_running & (apb_primary | apb_run);
+
   // local registers
   wire [7:0] offset = {req_addr_reg[7:2], 2'b00};
   wire in_local = req_valid_reg & (req_addr_reg[15:8] == LocalBase[15:8]);
   wire in_count = req_valid_reg & (req_addr_reg[15:8] == CountBase[15:8]);
+  wire in_ecc = req_valid_reg & (req_addr_reg[15:8] == EccBase[15:8]);
   wire in_intc = req_valid_reg & (req_addr_reg[15:12] == IntcBase[15:12]);
   wire in_debug = req_valid_reg & (req_addr_reg[15:12] == DebugBase[15:12]);
-  wire in_none = req_valid_reg & ~in_local & ~in_count & ~in_intc & ~in_debug;
+  wire in_none = req_valid_reg & ~in_local & ~in_count & ~in_ecc & ~in_intc & ~in_debug;
   wire sel_id = (offset == OffId[7:0]);
   wire sel_primary = (offset == OffPrimary[7:0]);
   wire sel_buserr = (offset == OffBuserr[7:0]);
@@ -292,6 +331,40 @@ module dkd_apb_regs (
       .cnt_retire_ops(cnt_retire_ops)
   );
 
+  dkd_ecc_regs u_ecc_regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rb_valid           (req_valid_reg),
+      .rb_write           (req_write_reg),
+      .rb_addr            (req_addr_reg),
+      .rb_wdata           (req_wdata_reg),
+      .rb_strb            (req_strb_reg),
+      .rb_rdata           (ecc_rdata),
+      .rb_err             (ecc_err),
+      .ctx_state          (ctx_state),
+      .dtcm_ecc_en        (dtcm_ecc_en),
+      .dtcm_inject_arm    (dtcm_inject_arm),
+      .dtcm_inject_double (dtcm_inject_double),
+      .dtcm_inject_done   (dtcm_inject_done),
+      .dtcm_walk_start    (dtcm_walk_start),
+      .dtcm_walk_busy     (dtcm_walk_busy),
+      .dtcm_ecc_corr_count(dtcm_ecc_corr_count),
+      .dtcm_ecc_uncorr    (dtcm_ecc_uncorr),
+      .dtcm_ecc_addr      (dtcm_ecc_addr),
+      .itcm_ecc_en        (itcm_ecc_en),
+      .itcm_inject_arm    (itcm_inject_arm),
+      .itcm_inject_double (itcm_inject_double),
+      .itcm_inject_done   (itcm_inject_done),
+      .itcm_walk_start    (itcm_walk_start),
+      .itcm_walk_busy     (itcm_walk_busy),
+      .itcm_ecc_corr_count(itcm_ecc_corr_count),
+      .itcm_ecc_uncorr    (itcm_ecc_uncorr),
+      .itcm_ecc_addr      (itcm_ecc_addr),
+      .walk_running       (walk_running),
+      .ecc_corrected      (ecc_corrected),
+      .ecc_uncorrected    (ecc_uncorrected)
+  );
+
   dkd_intc u_intc (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -363,6 +436,7 @@ module dkd_apb_regs (
       .tcm_gnt       (tcm_gnt),
       .tcm_done      (tcm_done),
       .tcm_rdata     (tcm_rdata),
+      .tcm_err       (tcm_err),
       .bus_req       (bus_req),
       .bus_write     (bus_write),
       .bus_addr      (bus_addr),
@@ -375,8 +449,8 @@ module dkd_apb_regs (
   );
 
   // responses, every block drives zero when not addressed
-  wire [31:0] resp_rdata = local_rdata_reg | count_rdata | intc_rdata | debug_rdata;
-  wire        resp_err = local_err_reg | count_err | intc_err | debug_err;
+  wire [31:0] resp_rdata = local_rdata_reg | count_rdata | ecc_rdata | intc_rdata | debug_rdata;
+  wire        resp_err = local_err_reg | count_err | ecc_err | intc_err | debug_err;
 
   assign s_apb_pready      = rst_n & apb_done;
   assign s_apb_prdata      = long_done ? long_rdata : resp_rdata;

@@ -65,6 +65,7 @@ module dkd_debug (
     input  wire                    tcm_gnt,
     input  wire                    tcm_done,
     input  wire [            31:0] tcm_rdata,
+    input  wire                    tcm_err,
 
     // device and cacheable words over the axi master
     output wire        bus_req,
@@ -395,6 +396,7 @@ module dkd_debug (
         end
         OpTcmData: begin
           if (tcm_done) begin
+            op_err_reg <= tcm_err;
             op_reg <= OpDone;
           end
         end

@@ -81,6 +81,7 @@ module tb_apb_regs;
   logic tcm_gnt;
   logic tcm_done;
   logic [31:0] tcm_rdata;
+  logic tcm_err;
   logic bus_req;
   logic bus_write;
   logic [31:0] bus_addr;
@@ -90,6 +91,28 @@ module tb_apb_regs;
   logic bus_done;
   logic [31:0] bus_rdata;
   logic bus_err;
+
+  // tcm error checking, driven by the testbench's tcm stand-ins
+  logic dtcm_ecc_en;
+  logic dtcm_inject_arm;
+  logic dtcm_inject_double;
+  logic dtcm_inject_done = 1'b0;
+  logic dtcm_walk_start;
+  logic dtcm_walk_busy;
+  logic [2:0] dtcm_ecc_corr_count = '0;
+  logic dtcm_ecc_uncorr = 1'b0;
+  logic [16:2] dtcm_ecc_addr = '0;
+  logic itcm_ecc_en;
+  logic itcm_inject_arm;
+  logic itcm_inject_double;
+  logic itcm_inject_done = 1'b0;
+  logic itcm_walk_start;
+  logic itcm_walk_busy;
+  logic [2:0] itcm_ecc_corr_count = '0;
+  logic itcm_ecc_uncorr = 1'b0;
+  logic [15:3] itcm_ecc_addr = '0;
+  logic ecc_corrected;
+  logic ecc_uncorrected;
 
   dkd_apb_regs dut (
       .clk              (clk),
@@ -169,6 +192,7 @@ module tb_apb_regs;
       .tcm_gnt          (tcm_gnt),
       .tcm_done         (tcm_done),
       .tcm_rdata        (tcm_rdata),
+      .tcm_err          (tcm_err),
       .bus_req          (bus_req),
       .bus_write        (bus_write),
       .bus_addr         (bus_addr),
@@ -177,7 +201,27 @@ module tb_apb_regs;
       .bus_accept       (bus_accept),
       .bus_done         (bus_done),
       .bus_rdata        (bus_rdata),
-      .bus_err          (bus_err)
+      .bus_err          (bus_err),
+      .dtcm_ecc_en      (dtcm_ecc_en),
+      .dtcm_inject_arm  (dtcm_inject_arm),
+      .dtcm_inject_double(dtcm_inject_double),
+      .dtcm_inject_done (dtcm_inject_done),
+      .dtcm_walk_start  (dtcm_walk_start),
+      .dtcm_walk_busy   (dtcm_walk_busy),
+      .dtcm_ecc_corr_count(dtcm_ecc_corr_count),
+      .dtcm_ecc_uncorr  (dtcm_ecc_uncorr),
+      .dtcm_ecc_addr    (dtcm_ecc_addr),
+      .itcm_ecc_en      (itcm_ecc_en),
+      .itcm_inject_arm  (itcm_inject_arm),
+      .itcm_inject_double(itcm_inject_double),
+      .itcm_inject_done (itcm_inject_done),
+      .itcm_walk_start  (itcm_walk_start),
+      .itcm_walk_busy   (itcm_walk_busy),
+      .itcm_ecc_corr_count(itcm_ecc_corr_count),
+      .itcm_ecc_uncorr  (itcm_ecc_uncorr),
+      .itcm_ecc_addr    (itcm_ecc_addr),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrected  (ecc_uncorrected)
   );
 
   always #5 clk = ~clk;
@@ -291,11 +335,21 @@ module tb_apb_regs;
   assign tcm_gnt = rst_n && tcm_req && !tcm_open && tcm_wait == 0;
   assign tcm_done = tcm_done_reg;
   assign tcm_rdata = tcm_done_reg ? tcm_word_reg : 32'hDEAD_BEEF;
+  logic tcm_err_reg = 1'b0;
+  assign tcm_err = tcm_done_reg ? tcm_err_reg : 1'($urandom);
+
+  // words marked bad read as uncorrectable and refuse a partial write until a whole write
+  bit tcm_bad[2][int];
 
   function automatic logic [31:0] tcm_access(int bank, int word, logic we, logic [31:0] wdata,
                                              logic [3:0] wstrb);
     logic [31:0] old = tcm_mem[bank].exists(word) ? tcm_mem[bank][word] : 32'h0;
-    if (we) begin
+    bit bad = tcm_bad[bank].exists(word);
+    // the i-tcm takes every debug write as a partial write of its lane pair
+    bit whole = we && wstrb == 4'hF && bank == 0;
+    tcm_err_reg = bad && !whole;
+    if (whole) tcm_bad[bank].delete(word);
+    if (we && !tcm_err_reg) begin
       for (int b = 0; b < 4; b++) if (wstrb[b]) old[b*8+:8] = wdata[b*8+:8];
       tcm_mem[bank][word] = old;
     end
@@ -389,6 +443,7 @@ module tb_apb_regs;
   // apb master, random idle cycles, waits in the access phase for pready
   int apb_waits = 0;
   int apb_access_cycle = 0;
+  int apb_done_cycle = 0;
 
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
@@ -411,6 +466,7 @@ module tb_apb_regs;
     end
     rdata = prdata;
     err   = pslverr;
+    apb_done_cycle = cycle;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -455,6 +511,8 @@ module tb_apb_regs;
       `DKD_SR_CNT_ISSUE0,
       `DKD_SR_CNT_PSTALL,
       `DKD_SR_INTC_LEVEL_HI,
+      `DKD_SR_ECC_DTCM_ADDR,
+      `DKD_SR_ECC_ITCM_ADDR,
       16'h2104
   };
   logic [15:0] unmapped[] = '{
@@ -463,7 +521,8 @@ module tb_apb_regs;
       16'h0104,
       16'h0144,
       16'h01F0,
-      16'h0200,
+      16'h0220,
+      16'h02FC,
       16'h0FFC,
       16'h1128,
       16'h1200,
@@ -495,6 +554,126 @@ module tb_apb_regs;
     if (err !== err_expected) $fatal(1, "write %h: err %b, expected %b", addr, err, err_expected);
     n_checked++;
   endtask
+
+  // tcm walk stand-in: busy from one to three cycles after the start for walk_len cycles
+  int walk_len = 60;
+  int n_walk_starts[2] = '{0, 0};
+  int walk_delay[2] = '{0, 0};
+  int walk_left[2] = '{0, 0};
+  logic [1:0] walk_busy_tb = 2'b00;
+  int walk_end_cycle = 0;
+  int n_walk_holds = 0;
+
+  assign dtcm_walk_busy = walk_busy_tb[0];
+  assign itcm_walk_busy = walk_busy_tb[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_busy_tb <= 2'b00;
+      walk_delay   <= '{0, 0};
+      walk_left    <= '{0, 0};
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if (t == 0 ? dtcm_walk_start : itcm_walk_start) begin
+          if (walk_busy_tb[t] || walk_delay[t] != 0) $fatal(1, "walk %0d started while running", t);
+          n_walk_starts[t]++;
+          walk_delay[t] <= 1 + $urandom_range(2);
+        end else if (walk_delay[t] == 1) begin
+          walk_busy_tb[t] <= 1'b1;
+          walk_left[t] <= walk_len;
+          walk_delay[t] <= 0;
+        end else if (walk_delay[t] > 1) begin
+          walk_delay[t] <= walk_delay[t] - 1;
+        end
+        if (walk_busy_tb[t] && walk_left[t] == 1) begin
+          walk_busy_tb[t] <= 1'b0;
+          walk_end_cycle <= cycle;
+        end else if (walk_busy_tb[t]) begin
+          walk_left[t] <= walk_left[t] - 1;
+        end
+      end
+    end
+  end
+
+  function automatic bit walk_running_tb();
+    return walk_busy_tb != 2'b00 || walk_delay[0] != 0 || walk_delay[1] != 0;
+  endfunction
+
+  // error reports with the testbench's own model of status, address and count registers
+  logic [3:0] exp_ecc_status = 4'h0;
+  logic [14:0] exp_dtcm_addr = '0;
+  logic [12:0] exp_itcm_addr = '0;
+  logic [15:0] exp_dtcm_count = '0;
+  logic [15:0] exp_itcm_count = '0;
+  bit exp_dtcm_reported = 1'b0;
+  bit exp_itcm_reported = 1'b0;
+
+  function automatic logic [15:0] saturate(logic [15:0] count, logic [2:0] add);
+    int sum = int'(count) + int'(add);
+    return (sum > 16'hFFFF) ? 16'hFFFF : 16'(sum);
+  endfunction
+
+  task automatic drive_reports(int cycles, int corr_percent, int uncorr_percent);
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      dtcm_ecc_corr_count = ($urandom_range(99) < corr_percent) ? 3'($urandom_range(1, 7)) : 3'd0;
+      itcm_ecc_corr_count = ($urandom_range(99) < corr_percent) ? 3'($urandom_range(1, 7)) : 3'd0;
+      dtcm_ecc_uncorr = ($urandom_range(99) < uncorr_percent);
+      itcm_ecc_uncorr = ($urandom_range(99) < uncorr_percent);
+      dtcm_ecc_addr = 15'($urandom);
+      itcm_ecc_addr = 13'($urandom);
+      if ((dtcm_ecc_corr_count != 0 || dtcm_ecc_uncorr) && !exp_ecc_status[1]) begin
+        exp_dtcm_addr = dtcm_ecc_addr;
+        exp_dtcm_reported = 1'b1;
+      end
+      if ((itcm_ecc_corr_count != 0 || itcm_ecc_uncorr) && !exp_ecc_status[3]) begin
+        exp_itcm_addr = itcm_ecc_addr;
+        exp_itcm_reported = 1'b1;
+      end
+      exp_ecc_status |= {itcm_ecc_uncorr, itcm_ecc_corr_count != 0, dtcm_ecc_uncorr,
+                         dtcm_ecc_corr_count != 0};
+      exp_dtcm_count = saturate(exp_dtcm_count, dtcm_ecc_corr_count);
+      exp_itcm_count = saturate(exp_itcm_count, itcm_ecc_corr_count);
+    end
+    @(negedge clk);
+    dtcm_ecc_corr_count = 3'd0;
+    itcm_ecc_corr_count = 3'd0;
+    dtcm_ecc_uncorr = 1'b0;
+    itcm_ecc_uncorr = 1'b0;
+  endtask
+
+  task automatic check_ecc_registers();
+    expect_read($urandom_range(1), `DKD_SR_ECC_STATUS, {28'd0, exp_ecc_status});
+    expect_read($urandom_range(1), `DKD_SR_ECC_DTCM_ADDR,
+                exp_dtcm_reported ? (`DKD_DTCM_BASE | {15'd0, exp_dtcm_addr, 2'b00}) : 32'h0);
+    expect_read($urandom_range(1), `DKD_SR_ECC_ITCM_ADDR, {16'd0, exp_itcm_addr, 3'b000});
+    expect_read($urandom_range(1), `DKD_SR_ECC_DTCM_COUNT, {16'd0, exp_dtcm_count});
+    expect_read($urandom_range(1), `DKD_SR_ECC_ITCM_COUNT, {16'd0, exp_itcm_count});
+    if (ecc_corrected !== (exp_ecc_status[0] | exp_ecc_status[2])
+        || ecc_uncorrected !== (exp_ecc_status[1] | exp_ecc_status[3])) begin
+      $fatal(1, "ecc outputs %b %b with status %b", ecc_corrected, ecc_uncorrected, exp_ecc_status);
+    end
+  endtask
+
+  task automatic pulse_inject_done(int t);
+    @(negedge clk);
+    if (t == 0) dtcm_inject_done = 1'b1;
+    else itcm_inject_done = 1'b1;
+    @(negedge clk);
+    dtcm_inject_done = 1'b0;
+    itcm_inject_done = 1'b0;
+  endtask
+
+  logic [15:0] ecc_zero_regs[] = '{
+      `DKD_SR_ECC_STATUS,
+      `DKD_SR_ECC_DTCM_ADDR,
+      `DKD_SR_ECC_ITCM_ADDR,
+      `DKD_SR_ECC_DTCM_COUNT,
+      `DKD_SR_ECC_ITCM_COUNT,
+      `DKD_SR_ECC_INJECT,
+      `DKD_SR_ECC_WALK
+  };
+  logic [2:0] busy_states[] = '{`DKD_CST_RUN, `DKD_CST_JOIN, `DKD_CST_WFI, `DKD_CST_RUN};
 
   function automatic logic [31:0] state_word();
     logic [31:0] word = '0;
@@ -727,6 +906,224 @@ module tb_apb_regs;
       expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, addr, 4'hF, 1'b0);
       expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, value, 4'hF, 1'b0);
       expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, value);
+    end
+
+    // error checking registers: reset values and control
+    expect_read(1'b0, `DKD_SR_ECC_CTRL, 32'h3);
+    if (dtcm_ecc_en !== 1'b1 || itcm_ecc_en !== 1'b1) $fatal(1, "checking off after reset");
+    foreach (ecc_zero_regs[i]) expect_read((i % 2) != 0, ecc_zero_regs[i], 32'h0);
+    expect_write(1'b0, `DKD_SR_ECC_CTRL, 32'hFFFF_FFFE, 4'hF, 1'b0);
+    expect_read(1'b1, `DKD_SR_ECC_CTRL, 32'h2);
+    if (dtcm_ecc_en !== 1'b0 || itcm_ecc_en !== 1'b1) $fatal(1, "checking enables %b %b", dtcm_ecc_en,
+                                                            itcm_ecc_en);
+    expect_write(1'b1, `DKD_SR_ECC_CTRL, 32'h1, 4'h2, 1'b0);
+    expect_read(1'b0, `DKD_SR_ECC_CTRL, 32'h2);
+    expect_write(1'b1, `DKD_SR_ECC_CTRL, 32'h3, 4'h1, 1'b0);
+    expect_read(1'b0, `DKD_SR_ECC_CTRL, 32'h3);
+
+    // reports: sticky status, kept uncorrectable address, saturating counts
+    drive_reports(600, 40, 3);
+    check_ecc_registers();
+    expect_write(1'b0, `DKD_SR_ECC_STATUS, 32'h5, 4'hF, 1'b0);
+    exp_ecc_status &= 4'hA;
+    check_ecc_registers();
+    if (!exp_ecc_status[1] || !exp_ecc_status[3]) $fatal(1, "no uncorrectable report driven");
+    drive_reports(40, 60, 0);
+    check_ecc_registers();
+    expect_write(1'b1, `DKD_SR_ECC_STATUS, 32'hF, 4'hF, 1'b0);
+    exp_ecc_status = 4'h0;
+    check_ecc_registers();
+    if (ecc_corrected !== 1'b0 || ecc_uncorrected !== 1'b0) $fatal(1, "ecc outputs after clear");
+    drive_reports(40, 60, 0);
+    check_ecc_registers();
+    drive_reports(200, 30, 10);
+    check_ecc_registers();
+
+    // a write sets a count, byte strobes apply, and the count saturates
+    expect_write(1'b0, `DKD_SR_ECC_DTCM_COUNT, 32'hABCD_FFF0, 4'hF, 1'b0);
+    expect_write(1'b1, `DKD_SR_ECC_ITCM_COUNT, 32'h0000_FF77, 4'h1, 1'b0);
+    exp_dtcm_count = 16'hFFF0;
+    exp_itcm_count[7:0] = 8'h77;
+    check_ecc_registers();
+    drive_reports(60, 90, 0);
+    check_ecc_registers();
+    if (exp_dtcm_count != 16'hFFFF) $fatal(1, "d-tcm count not driven to saturation");
+    expect_write(1'b1, `DKD_SR_ECC_DTCM_COUNT, 32'h0, 4'h3, 1'b0);
+    exp_dtcm_count = 16'h0;
+    check_ecc_registers();
+
+    // a new report wins over a clear of its status bit in the same cycle
+    fork
+      expect_write(1'b1, `DKD_SR_ECC_STATUS, 32'hF, 4'h1, 1'b0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        dtcm_ecc_uncorr = 1'b1;
+        dtcm_ecc_addr   = 15'h1234;
+        itcm_ecc_corr_count = 3'd2;
+        itcm_ecc_addr = 13'h0ABC;
+        @(negedge clk);
+        dtcm_ecc_uncorr = 1'b0;
+        itcm_ecc_corr_count = 3'd0;
+      end
+    join
+    exp_ecc_status = 4'b0110;
+    exp_dtcm_addr = 15'h1234;
+    exp_itcm_addr = 13'h0ABC;
+    exp_itcm_count = exp_itcm_count + 16'd2;
+    check_ecc_registers();
+    expect_write(1'b0, `DKD_SR_ECC_STATUS, 32'hF, 4'h1, 1'b0);
+    exp_ecc_status = 4'h0;
+    check_ecc_registers();
+
+    // injection arm bits clear on their tcm's done, a new arming wins over a done
+    expect_write(1'b0, `DKD_SR_ECC_INJECT, 32'hFFFF_FF33, 4'hF, 1'b0);
+    expect_read(1'b1, `DKD_SR_ECC_INJECT, 32'h33);
+    if ({itcm_inject_double, itcm_inject_arm, dtcm_inject_double, dtcm_inject_arm} !== 4'hF)
+      $fatal(1, "injection outputs not armed");
+    pulse_inject_done(0);
+    expect_read(1'b0, `DKD_SR_ECC_INJECT, 32'h32);
+    if (dtcm_inject_arm !== 1'b0 || dtcm_inject_double !== 1'b1) $fatal(1, "d-tcm arm not cleared");
+    pulse_inject_done(1);
+    expect_read(1'b0, `DKD_SR_ECC_INJECT, 32'h30);
+    if (itcm_inject_arm !== 1'b0) $fatal(1, "i-tcm arm not cleared");
+    fork
+      expect_write(1'b1, `DKD_SR_ECC_INJECT, 32'h1, 4'h1, 1'b0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        dtcm_inject_done = 1'b1;
+        @(negedge clk);
+        dtcm_inject_done = 1'b0;
+      end
+    join
+    expect_read(1'b0, `DKD_SR_ECC_INJECT, 32'h1);
+    expect_write(1'b0, `DKD_SR_ECC_INJECT, 32'h0, 4'h1, 1'b0);
+    expect_read(1'b0, `DKD_SR_ECC_INJECT, 32'h0);
+
+    // the walk is refused while any context runs, sleeps in a join or waits in wfi
+    for (int c = 0; c < NumCtx; c++) set_state(c, (c % 2 == 0) ? `DKD_CST_HALT : `DKD_CST_FREE);
+    foreach (busy_states[i]) begin
+      automatic int c = $urandom_range(NumCtx - 1);
+      automatic logic [2:0] old_state = state[c];
+      set_state(c, busy_states[i]);
+      expect_write(i % 2 != 0, `DKD_SR_ECC_WALK, (i % 2 == 0) ? 32'h1 : 32'h2, 4'h1, 1'b1);
+      expect_write(1'b0, `DKD_SR_ECC_WALK, 32'h3, 4'hF, 1'b1);
+      expect_read(1'b0, `DKD_SR_ECC_WALK, 32'h0);
+      set_state(c, old_state);
+    end
+    repeat (4) @(negedge clk);
+    if (n_walk_starts[0] != 0 || n_walk_starts[1] != 0) $fatal(1, "a refused walk started");
+    expect_write(1'b0, `DKD_SR_ECC_WALK, 32'h3, 4'h0, 1'b0);
+    repeat (4) @(negedge clk);
+    if (n_walk_starts[0] != 0 || n_walk_starts[1] != 0) $fatal(1, "walk started without strobe");
+
+    // walks of each tcm and of both: a second start is ignored, and a resume, a step or a
+    // primary select from apb waits for the end while other accesses go ahead
+    for (int round = 0; round < 6; round++) begin
+      automatic logic [1:0] bits = 2'(round % 3 + 1);
+      automatic int starts_before[2] = '{n_walk_starts[0], n_walk_starts[1]};
+      automatic int resumed_cycle;
+      walk_len = 70 + $urandom_range(40);
+      set_state(1, `DKD_CST_HALT);
+      expect_write(round % 2 != 0, `DKD_SR_ECC_WALK, {30'd0, bits}, 4'h1, 1'b0);
+      expect_read(1'b0, `DKD_SR_ECC_WALK, {30'd0, bits});
+      expect_write(1'b0, `DKD_SR_ECC_WALK, 32'h3 & {30'd0, bits}, 4'h1, 1'b0);
+      expect_write(1'b0, `DKD_SR_ECC_CTRL, 32'h3, 4'h1, 1'b0);
+      if (n_walk_starts[0] - starts_before[0] != int'(bits[0])
+          || n_walk_starts[1] - starts_before[1] != int'(bits[1])) begin
+        $fatal(1, "walk starts %0d %0d for bits %b", n_walk_starts[0] - starts_before[0],
+               n_walk_starts[1] - starts_before[1], bits);
+      end
+      case (round % 3)
+        0: begin
+          // resume or step of a halted context
+          fork
+            expect_write(1'b0, dbg(1, `DKD_SR_DBG_CTRL), (round < 3) ? 32'h2 : 32'h4, 4'h1, 1'b0);
+            begin
+              while (!dbg_resume[1]) @(posedge clk);
+              resumed_cycle = cycle;
+            end
+          join
+          if (walk_running_tb() || resumed_cycle < walk_end_cycle) begin
+            $fatal(1, "resume in cycle %0d, walk ended in cycle %0d", resumed_cycle,
+                   walk_end_cycle);
+          end
+          n_walk_holds++;
+        end
+        1: begin
+          // primary select from apb waits, from the core path it goes ahead
+          expect_write(1'b1, `DKD_SR_PRIMARY, 32'h1, 4'h1, 1'b0);
+          @(negedge clk);
+          if (primary_ctx !== 2'd1 || !walk_running_tb()) $fatal(1, "core primary write held");
+          expect_write(1'b0, `DKD_SR_PRIMARY, 32'h3, 4'h1, 1'b0);
+          if (walk_running_tb() || apb_done_cycle <= walk_end_cycle) begin
+            $fatal(1, "primary write done in cycle %0d, walk ended in cycle %0d", apb_done_cycle,
+                   walk_end_cycle);
+          end
+          @(negedge clk);
+          if (primary_ctx !== 2'd3) $fatal(1, "primary write lost after the walk");
+          n_walk_holds++;
+        end
+        default: begin
+          // a halt request and other registers are not held
+          set_state(2, `DKD_CST_FREE);
+          expect_write(1'b0, dbg(2, `DKD_SR_DBG_CTRL), 32'h3, 4'h1, 1'b0);
+          expect_read(1'b0, `DKD_SR_ECC_WALK, {30'd0, bits});
+          expect_write(1'b0, dbg(3, `DKD_SR_DBG_CTRL), 32'h2, 4'h0, 1'b0);
+          if (!walk_running_tb()) $fatal(1, "walk ended before the unheld accesses");
+          while (walk_running_tb()) @(negedge clk);
+          expect_read(1'b1, `DKD_SR_ECC_WALK, 32'h0);
+          set_state(2, `DKD_CST_FREE);
+        end
+      endcase
+      while (walk_running_tb()) @(negedge clk);
+      expect_read(1'b0, `DKD_SR_ECC_WALK, 32'h0);
+    end
+    if (n_walk_holds != 4) $fatal(1, "%0d held accesses checked", n_walk_holds);
+
+    // core writes of ECC_WALK in back-to-back cycles start one walk, whenever the tcm shows busy
+    for (int round = 0; round < 8; round++) begin
+      automatic int starts_before = n_walk_starts[0];
+      walk_len = 20;
+      @(negedge clk);
+      sr_valid = 1'b1;
+      sr_write = 1'b1;
+      sr_addr  = `DKD_SR_ECC_WALK;
+      sr_wdata = 32'h1;
+      sr_strb  = 4'h1;
+      for (int i = 0; i < 6; i++) begin
+        @(negedge clk);
+        if (i == 3) sr_valid = 1'b0;
+        #2;
+        if (i >= 1 && i <= 4 && (!sr_rvalid || sr_err)) $fatal(1, "back-to-back walk write %0d", i);
+      end
+      while (walk_running_tb()) @(negedge clk);
+      if (n_walk_starts[0] != starts_before + 1) $fatal(1, "back-to-back writes started %0d walks",
+                                                        n_walk_starts[0] - starts_before);
+    end
+
+    // debug words that meet an uncorrectable codeword end with pslverr and write nothing
+    set_state(3, `DKD_CST_RUN);
+    begin
+      automatic logic [31:0] dtcm_word = 32'h0002_0F00;
+      automatic logic [31:0] itcm_word = 32'h0000_0F04;
+      expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, dtcm_word, 4'hF, 1'b0);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h1111_2222, 4'hF, 1'b0);
+      tcm_bad[0][int'(dtcm_word[16:2])] = 1'b1;
+      expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h0, 1'b1);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h0000_00FF, 4'h1, 1'b1);
+      if (tcm_mem[0][int'(dtcm_word[16:2])] !== 32'h1111_2222) $fatal(1, "refused write written");
+      expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h3333_4444, 4'hF, 1'b0);
+      expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h3333_4444);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_ADDR, itcm_word, 4'hF, 1'b0);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h5555_6666, 4'hF, 1'b0);
+      tcm_bad[1][int'(itcm_word[16:2])] = 1'b1;
+      expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h0, 1'b1);
+      expect_write(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h7777_8888, 4'hF, 1'b1);
+      if (tcm_mem[1][int'(itcm_word[16:2])] !== 32'h5555_6666) $fatal(1, "refused write written");
+      tcm_bad[1].delete(int'(itcm_word[16:2]));
+      expect_read(1'b0, `DKD_SR_DBG_MEM_DATA, 32'h5555_6666);
     end
 
     // local registers
