@@ -41,15 +41,29 @@ module dkd_fetch (
     input wire                   bp_upd_mispredict,
     input wire [`DKD_PRED_W-1:0] bp_upd_info,
 
-    // i-tcm dma port
+    // i-tcm dma port, one lane pair per access
     input  wire                    itcm_dma_req,
     output wire                    itcm_dma_gnt,
     input  wire                    itcm_dma_we,
-    input  wire [`DKD_ITCM_AW-1:2] itcm_dma_addr,
-    input  wire [            31:0] itcm_dma_wdata,
-    input  wire [             3:0] itcm_dma_wstrb,
+    input  wire [`DKD_ITCM_AW-1:3] itcm_dma_addr,
+    input  wire [            63:0] itcm_dma_wdata,
+    input  wire [             7:0] itcm_dma_wstrb,
     output wire                    itcm_dma_rvalid,
-    output wire [            31:0] itcm_dma_rdata,
+    output wire [            63:0] itcm_dma_rdata,
+    output wire                    itcm_dma_rerr,
+    output wire                    itcm_dma_wdone,
+    output wire                    itcm_dma_werr,
+
+    // i-tcm error checking control and report
+    input  wire                    itcm_ecc_en,
+    input  wire                    itcm_inject_arm,
+    input  wire                    itcm_inject_double,
+    output wire                    itcm_inject_done,
+    input  wire                    itcm_walk_start,
+    output wire                    itcm_walk_busy,
+    output wire [             2:0] itcm_ecc_corr_count,
+    output wire                    itcm_ecc_uncorr,
+    output wire [`DKD_ITCM_AW-1:3] itcm_ecc_addr,
 
     // i-cache invalidation and line reads
     input  wire         ic_inval,
@@ -217,6 +231,14 @@ module dkd_fetch (
   wire [4*33-1:0] s_rdata;
   wire [4*33-1:0] p_itcm_rdata;
   wire [4*33-1:0] s_itcm_rdata;
+  wire [4*33-1:0] p_itcm_fixed;
+  wire [4*33-1:0] s_itcm_fixed;
+  wire p_itcm_corr;
+  wire p_itcm_uncorr;
+  wire s_itcm_corr;
+  wire s_itcm_uncorr;
+  wire p_hold;
+  wire s_hold;
   wire [4*33-1:0] ic_rdata;
   wire ic_hit;
   wire ic_fill_write;
@@ -263,7 +285,7 @@ module dkd_fetch (
 
   // port p serves the primary alone. a fill that writes the i-cache holds off both ports' lookups
   wire [`DKD_CTX_W-1:0] p_ctx = primary_ctx;
-  wire p_fire = primary_valid & can_fetch[p_ctx] & ~(cached[p_ctx] & ic_fill_write);
+  wire p_fire = primary_valid & can_fetch[p_ctx] & ~(cached[p_ctx] & ic_fill_write) & ~p_hold;
   wire p_itcm = p_fire & ~outside[p_ctx] & ~cached[p_ctx];
   wire p_cache = p_fire & cached[p_ctx];
 
@@ -330,7 +352,7 @@ module dkd_fetch (
   endgenerate
 
   wire [C-1:0] primary_fire = choice_fire[C-1:0];
-  wire s_fire = primary_valid ? primary_fire[p_ctx] : choice_fire[C];
+  wire s_fire = (primary_valid ? primary_fire[p_ctx] : choice_fire[C]) & ~s_hold;
   wire [CtxW-1:0] s_ctx = primary_valid ? choice_ctx[p_ctx*CtxW+:CtxW] : choice_ctx[C*CtxW+:CtxW];
 
   wire s_itcm = s_fire & ~outside[s_ctx] & ~cached[s_ctx];
@@ -441,10 +463,16 @@ module dkd_fetch (
       .p_req          (p_itcm),
       .p_addr         (pc_reg[p_ctx][`DKD_ITCM_AW-1:4]),
       .p_rdata        (p_itcm_rdata),
+      .p_rdata_fixed  (p_itcm_fixed),
+      .p_ecc_corr     (p_itcm_corr),
+      .p_ecc_uncorr   (p_itcm_uncorr),
       .s_req          (s_itcm),
       .s_addr         (pc_reg[s_ctx][`DKD_ITCM_AW-1:4]),
       .s_gnt          (s_gnt),
       .s_rdata        (s_itcm_rdata),
+      .s_rdata_fixed  (s_itcm_fixed),
+      .s_ecc_corr     (s_itcm_corr),
+      .s_ecc_uncorr   (s_itcm_uncorr),
       .s_yield        (s_yield),
       .itcm_dma_req   (itcm_dma_req),
       .itcm_dma_gnt   (itcm_dma_gnt),
@@ -453,7 +481,19 @@ module dkd_fetch (
       .itcm_dma_wdata (itcm_dma_wdata),
       .itcm_dma_wstrb (itcm_dma_wstrb),
       .itcm_dma_rvalid(itcm_dma_rvalid),
-      .itcm_dma_rdata (itcm_dma_rdata)
+      .itcm_dma_rdata (itcm_dma_rdata),
+      .itcm_dma_rerr  (itcm_dma_rerr),
+      .itcm_dma_wdone (itcm_dma_wdone),
+      .itcm_dma_werr  (itcm_dma_werr),
+      .ecc_en         (itcm_ecc_en),
+      .inject_arm     (itcm_inject_arm),
+      .inject_double  (itcm_inject_double),
+      .inject_done    (itcm_inject_done),
+      .walk_start     (itcm_walk_start),
+      .walk_busy      (itcm_walk_busy),
+      .ecc_corr_count (itcm_ecc_corr_count),
+      .ecc_uncorr     (itcm_ecc_uncorr),
+      .ecc_addr       (itcm_ecc_addr)
   );
 
   // i-cache, one lookup per cycle and at most one miss
@@ -528,6 +568,9 @@ module dkd_fetch (
       .f1_ras_pop      (p_ras_pop),
       .f1_ras_push_addr(p_ras_push_addr),
       .f2_rdata        (p_rdata),
+      .f2_rdata_fixed  (p_itcm_fixed),
+      .f2_ecc_corr     (p_itcm_corr),
+      .f2_ecc_uncorr   (p_itcm_uncorr),
       .f2_mpu_fault    (mpu_fetch_fault[p_f2_ctx]),
       .f2_addr         (p_f2_addr),
       .f2_miss         (p_f2_cache_reg & ~ic_hit),
@@ -542,6 +585,7 @@ module dkd_fetch (
       .upd_is_cond     (bp_upd_is_cond),
       .upd_is_call     (bp_upd_is_call),
       .upd_is_ret      (bp_upd_is_ret),
+      .f1_hold         (p_hold),
       .f2_busy         (p_f2_busy),
       .f2_ctx          (p_f2_ctx),
       .pb_busy         (p_pb_busy),
@@ -580,6 +624,9 @@ module dkd_fetch (
       .f1_ras_pop      (s_ras_pop),
       .f1_ras_push_addr(s_ras_push_addr),
       .f2_rdata        (s_rdata),
+      .f2_rdata_fixed  (s_itcm_fixed),
+      .f2_ecc_corr     (s_itcm_corr),
+      .f2_ecc_uncorr   (s_itcm_uncorr),
       .f2_mpu_fault    (mpu_fetch_fault[s_f2_ctx]),
       .f2_addr         (s_f2_addr),
       .f2_miss         (s_f2_cache_reg & ~ic_hit),
@@ -594,6 +641,7 @@ module dkd_fetch (
       .upd_is_cond     (bp_upd_is_cond),
       .upd_is_call     (bp_upd_is_call),
       .upd_is_ret      (bp_upd_is_ret),
+      .f1_hold         (s_hold),
       .f2_busy         (s_f2_busy),
       .f2_ctx          (s_f2_ctx),
       .pb_busy         (s_pb_busy),

@@ -32,6 +32,9 @@ module dkd_fetch_port #(
 
     // f2 data from the i-tcm or the i-cache, and an i-cache miss
     input  wire [  4*33-1:0] f2_rdata,
+    input  wire [  4*33-1:0] f2_rdata_fixed,
+    input  wire              f2_ecc_corr,
+    input  wire              f2_ecc_uncorr,
     input  wire              f2_miss,
     input  wire              f2_mpu_fault,
     output wire [PKT_AW-1:0] f2_addr,
@@ -50,6 +53,9 @@ module dkd_fetch_port #(
     input wire              upd_is_cond,
     input wire              upd_is_call,
     input wire              upd_is_ret,
+
+    // no f1 request while a corrected packet returns to f2
+    output wire f1_hold,
 
     // occupancy for the buffer credit
     output wire                  f2_busy,
@@ -134,43 +140,78 @@ module dkd_fetch_port #(
   assign f1_ras_pop = f1_valid & btb_hit & (btb_kind == KindRet);
   assign f1_ras_push_addr = f1_seq_addr;
 
+  // history and return stack pointer after this packet, restored when it is corrected
+  wire [PTR_W-1:0] f1_ptr_after = f1_ras_ptr + {{(PTR_W - 1) {1'b0}}, btb_hit & (btb_kind == KindCall)}
+      - {{(PTR_W - 1) {1'b0}}, btb_hit & (btb_kind == KindRet)};
+
   // f2 stage
-  reg                   f2_valid_reg;
-  reg [ `DKD_CTX_W-1:0] f2_ctx_reg;
-  reg [     PKT_AW-1:0] f2_addr_reg;
-  reg                   f2_fault_reg;
-  reg                   f2_taken_reg;
-  reg [     PKT_AW-1:0] f2_pred_addr_reg;
+  reg f2_valid_reg;
+  reg [`DKD_CTX_W-1:0] f2_ctx_reg;
+  reg [PKT_AW-1:0] f2_addr_reg;
+  reg f2_fault_reg;
+  reg f2_taken_reg;
+  reg [PKT_AW-1:0] f2_pred_addr_reg;
   reg [`DKD_PRED_W-1:0] f2_info_reg;
+  reg [HIST_W-1:0] f2_hist_after_reg;
+  reg [PTR_W-1:0] f2_ptr_after_reg;
+  reg f2_redo_reg;
+  reg [S*OpW-1:0] redo_data_reg;
+
+  // a packet corrected in pb comes back to f2 with its corrected data
+  wire redo;
+  reg pb_valid_reg;
+  reg [`DKD_CTX_W-1:0] pb_ctx_reg;
+  reg [PKT_AW-1:0] pb_addr_reg;
+  reg pb_taken_reg;
+  reg [PKT_AW-1:0] pb_pred_addr_reg;
+  reg [`DKD_PRED_W-1:0] pb_info_reg;
+  reg [HIST_W-1:0] pb_hist_after_reg;
+  reg [PTR_W-1:0] pb_ptr_after_reg;
+  reg [S*OpW-1:0] pb_fixed_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       f2_valid_reg <= 1'b0;
+      f2_redo_reg  <= 1'b0;
     end else begin
-      f2_valid_reg <= f1_valid & ~kill_young[f1_ctx];
+      f2_valid_reg <= redo | (f1_valid & ~kill_young[f1_ctx]);
+      f2_redo_reg  <= redo;
     end
   end
 
   always @(posedge clk) begin
-    if (f1_valid) begin
+    if (redo) begin
+      f2_ctx_reg <= pb_ctx_reg;
+      f2_addr_reg <= pb_addr_reg;
+      f2_fault_reg <= 1'b0;
+      f2_taken_reg <= pb_taken_reg;
+      f2_pred_addr_reg <= pb_pred_addr_reg;
+      f2_info_reg <= pb_info_reg;
+      f2_hist_after_reg <= pb_hist_after_reg;
+      f2_ptr_after_reg <= pb_ptr_after_reg;
+      redo_data_reg <= pb_fixed_reg;
+    end else if (f1_valid) begin
       f2_ctx_reg <= f1_ctx;
       f2_addr_reg <= f1_addr;
       f2_fault_reg <= f1_fault;
       f2_taken_reg <= f1_taken;
       f2_pred_addr_reg <= f1_pred_addr;
       f2_info_reg <= f1_info;
+      f2_hist_after_reg <= f1_hist_next;
+      f2_ptr_after_reg <= f1_ptr_after;
     end
   end
 
   // predecode
+  wire [      S*OpW-1:0] f2_data = f2_redo_reg ? redo_data_reg : f2_rdata;
   wire [S*`DKD_XLEN-1:0] f2_insn;
   wire [          S-1:0] f2_insn_valid;
 
   genvar pos;
   generate
     for (pos = 0; pos < S; pos = pos + 1) begin : g_split
-      assign f2_insn[pos*`DKD_XLEN+:`DKD_XLEN] = f2_rdata[pos*OpW+:`DKD_XLEN];
-      assign f2_insn_valid[pos] = f2_rdata[pos*OpW+`DKD_XLEN] & ~f2_fault_reg;
+      assign f2_insn[pos*`DKD_XLEN+:`DKD_XLEN] = f2_data[pos*OpW+:`DKD_XLEN];
+      assign f2_insn_valid[pos] = f2_data[pos*OpW+`DKD_XLEN] & ~f2_fault_reg;
     end
   endgenerate
 
@@ -179,13 +220,9 @@ module dkd_fetch_port #(
       ((slot3_opcode == `DKD_OPC_BRANCH) | (slot3_opcode == `DKD_OPC_JAL) | (slot3_opcode == `DKD_OPC_JALR));
 
   // pb stage
-  reg pb_valid_reg;
-  reg [`DKD_CTX_W-1:0] pb_ctx_reg;
-  reg [PKT_AW-1:0] pb_addr_reg;
   reg pb_fault_reg;
-  reg pb_taken_reg;
-  reg [PKT_AW-1:0] pb_pred_addr_reg;
-  reg [`DKD_PRED_W-1:0] pb_info_reg;
+  reg pb_corr_reg;
+  reg pb_uncorr_reg;
   reg [S*`DKD_XLEN-1:0] pb_insn_reg;
   reg [S-1:0] pb_insn_valid_reg;
   reg pb_slot3_jump_reg;
@@ -207,6 +244,11 @@ module dkd_fetch_port #(
       pb_taken_reg <= f2_taken_reg;
       pb_pred_addr_reg <= f2_pred_addr_reg;
       pb_info_reg <= f2_info_reg;
+      pb_hist_after_reg <= f2_hist_after_reg;
+      pb_ptr_after_reg <= f2_ptr_after_reg;
+      pb_fixed_reg <= f2_rdata_fixed;
+      pb_corr_reg <= f2_ecc_corr & ~f2_redo_reg;
+      pb_uncorr_reg <= f2_ecc_uncorr & ~f2_redo_reg;
       pb_insn_reg <= f2_insn;
       pb_insn_valid_reg <= f2_insn_valid;
       pb_slot3_jump_reg <= f2_slot3_jump;
@@ -221,7 +263,7 @@ module dkd_fetch_port #(
   /* verilator lint_off PINCONNECTEMPTY */
   // the trap flag is carried inside the uops
   dkd_pktdec u_pktdec (
-      .pkt_fault     (pb_fault_reg),
+      .pkt_fault     (pb_fault_reg | pb_uncorr_reg),
       .pkt_pc        (pb_pc),
       .pkt_insn      (pb_insn_reg),
       .pkt_insn_valid(pb_insn_valid_reg),
@@ -238,13 +280,20 @@ module dkd_fetch_port #(
   wire pb_taken = pb_taken_reg & ~drop;
   wire [PKT_AW-1:0] pb_pred_addr = drop ? pb_seq_addr : pb_pred_addr_reg;
 
-  assign pb_push = pb_live & ~pb_miss_reg;
+  // A packet with a corrected error is not written. Its context continues after it as predicted,
+  // and the corrected packet returns through f2, so it is written two cycles later.
+  wire pb_redo = pb_corr_reg & ~pb_fault_reg & ~pb_miss_reg;
+
+  assign redo = pb_live & pb_redo;
+  assign f1_hold = pb_valid_reg & pb_corr_reg;
+
+  assign pb_push = pb_live & ~pb_miss_reg & ~pb_redo;
   assign pb_miss = pb_live & pb_miss_reg;
   assign pb_record = {pb_info_reg, pb_pred_addr, 4'd0, pb_taken, pb_uop, pb_pc};
-  assign pb_fix = pb_live & (drop | pb_miss_reg);
-  assign pb_fix_pc = pb_miss_reg ? pb_pc : {pb_seq_addr, 4'd0};
-  assign pb_fix_hist = pb_info_reg[InfoHistLsb+:HIST_W];
-  assign pb_fix_ptr = pb_info_reg[InfoPtrLsb+:PTR_W];
+  assign pb_fix = pb_live & (drop | pb_miss_reg | pb_redo);
+  assign pb_fix_pc = pb_redo ? {pb_pred_addr_reg, 4'd0} : pb_miss_reg ? pb_pc : {pb_seq_addr, 4'd0};
+  assign pb_fix_hist = pb_redo ? pb_hist_after_reg : pb_info_reg[InfoHistLsb+:HIST_W];
+  assign pb_fix_ptr = pb_redo ? pb_ptr_after_reg : pb_info_reg[InfoPtrLsb+:PTR_W];
 
   assign f2_addr = f2_addr_reg;
   assign f2_busy = f2_valid_reg;

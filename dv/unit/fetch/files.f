@@ -1,4 +1,6 @@
 rtl/common/dkd_ram_sp.v
+rtl/common/dkd_ecc74_enc.v
+rtl/common/dkd_ecc74_dec.v
 rtl/fetch/dkd_decode.v
 rtl/fetch/dkd_pktdec.v
 rtl/fetch/dkd_bpred.v

@@ -73,11 +73,23 @@ module tb_fetch;
   logic itcm_dma_req;
   logic itcm_dma_gnt;
   logic itcm_dma_we;
-  logic [`DKD_ITCM_AW-1:2] itcm_dma_addr;
-  logic [31:0] itcm_dma_wdata;
-  logic [3:0] itcm_dma_wstrb;
+  logic [`DKD_ITCM_AW-1:3] itcm_dma_addr;
+  logic [63:0] itcm_dma_wdata;
+  logic [7:0] itcm_dma_wstrb;
   logic itcm_dma_rvalid;
-  logic [31:0] itcm_dma_rdata;
+  logic [63:0] itcm_dma_rdata;
+  logic itcm_dma_rerr;
+  logic itcm_dma_wdone;
+  logic itcm_dma_werr;
+  logic itcm_ecc_en;
+  logic itcm_inject_arm;
+  logic itcm_inject_double;
+  logic itcm_inject_done;
+  logic itcm_walk_start;
+  logic itcm_walk_busy;
+  logic [2:0] itcm_ecc_corr_count;
+  logic itcm_ecc_uncorr;
+  logic [`DKD_ITCM_AW-1:3] itcm_ecc_addr;
 
   dkd_fetch u_fetch (
       .clk               (clk),
@@ -116,6 +128,18 @@ module tb_fetch;
       .itcm_dma_wstrb    (itcm_dma_wstrb),
       .itcm_dma_rvalid   (itcm_dma_rvalid),
       .itcm_dma_rdata    (itcm_dma_rdata),
+      .itcm_dma_rerr     (itcm_dma_rerr),
+      .itcm_dma_wdone    (itcm_dma_wdone),
+      .itcm_dma_werr     (itcm_dma_werr),
+      .itcm_ecc_en       (itcm_ecc_en),
+      .itcm_inject_arm   (itcm_inject_arm),
+      .itcm_inject_double(itcm_inject_double),
+      .itcm_inject_done  (itcm_inject_done),
+      .itcm_walk_start   (itcm_walk_start),
+      .itcm_walk_busy    (itcm_walk_busy),
+      .itcm_ecc_corr_count(itcm_ecc_corr_count),
+      .itcm_ecc_uncorr   (itcm_ecc_uncorr),
+      .itcm_ecc_addr     (itcm_ecc_addr),
       .ic_inval          (1'b0),
       .ic_rd_valid       (),
       .ic_rd_ready       (1'b0),
@@ -195,63 +219,24 @@ module tb_fetch;
     put_packet(Ctx3Func + 16, PK_RET);
   endfunction
 
-  // port s leaves an i-tcm bank only in the cycle after a dma access waited
-  // for it: a request at the dma port, or the write of a partial write, which
-  // is read and merged first and writes when no fetch port uses the bank
-  typedef enum int {
-    RmwIdle,
-    RmwMerge,
-    RmwWrite
-  } rmw_t;
-  rmw_t rmw_state = RmwIdle;
-  bit rmw_bank;
-  bit [1:0] dma_waited = '0;
+  // cycles in which the write of a partial dma write waits for a fetch port
   int rmw_write_waits = 0;
 
-  function automatic bit itcm_bank_written(bit b);
-    if (b == 1'b0)
-      return u_fetch.u_itcm.g_bank[0].g_lane[0].u_ram.we | u_fetch.u_itcm.g_bank[0].g_lane[1].u_ram.we |
-             u_fetch.u_itcm.g_bank[0].g_lane[2].u_ram.we | u_fetch.u_itcm.g_bank[0].g_lane[3].u_ram.we;
-    return u_fetch.u_itcm.g_bank[1].g_lane[0].u_ram.we | u_fetch.u_itcm.g_bank[1].g_lane[1].u_ram.we |
-           u_fetch.u_itcm.g_bank[1].g_lane[2].u_ram.we | u_fetch.u_itcm.g_bank[1].g_lane[3].u_ram.we;
-  endfunction
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rmw_state  = RmwIdle;
-      dma_waited = '0;
-    end else begin
-      if (u_fetch.u_itcm.s_yield !== dma_waited)
-        $fatal(1, "port s yields i-tcm banks %b, dma waited for %b", u_fetch.u_itcm.s_yield, dma_waited);
-      dma_waited = '0;
-      case (rmw_state)
-        RmwIdle: begin
-          if (itcm_dma_req && !itcm_dma_gnt) dma_waited[itcm_dma_addr[4]] = 1'b1;
-          if (itcm_dma_gnt && itcm_dma_we && itcm_dma_wstrb != 4'hF) begin
-            rmw_state = RmwMerge;
-            rmw_bank  = itcm_dma_addr[4];
-          end
-        end
-        RmwMerge: rmw_state = RmwWrite;
-        default: begin
-          if (itcm_bank_written(rmw_bank)) begin
-            rmw_state = RmwIdle;
-          end else begin
-            dma_waited[rmw_bank] = 1'b1;
-            rmw_write_waits++;
-          end
-        end
-      endcase
-    end
+    if (rst_n && u_fetch.u_itcm.rmw_state_reg == 3'd4 && !u_fetch.u_itcm.rmw_write_go)
+      rmw_write_waits++;
   end
 
-  // dma driver
-  task automatic dma_access(bit we, bit [31:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                            output bit [31:0] rdata);
+  // dma driver, one access at a time, waiting for its answer
+  int dma_answer_cycles;
+
+  task automatic dma_pair(bit we, bit [31:0] addr, bit [63:0] wdata, bit [7:0] strb,
+                          output bit [63:0] rdata, output bit err);
+    int start;
     @(negedge clk);
     itcm_dma_req = 1'b1;
     itcm_dma_we = we;
-    itcm_dma_addr = addr[`DKD_ITCM_AW-1:2];
+    itcm_dma_addr = addr[`DKD_ITCM_AW-1:3];
     itcm_dma_wdata = wdata;
     itcm_dma_wstrb = strb;
     #1;
@@ -259,18 +244,39 @@ module tb_fetch;
       @(negedge clk);
       #1;
     end
+    start = cycle;
     @(negedge clk);
     itcm_dma_req = 1'b0;
-    rdata = 32'd0;
-    if (!we) begin
-      if (!itcm_dma_rvalid) $fatal(1, "dma read data not valid one cycle after the grant");
-      rdata = itcm_dma_rdata;
-    end
+    while (!(itcm_dma_rvalid || itcm_dma_wdone)) @(negedge clk);
+    if (itcm_dma_rvalid == we) $fatal(1, "dma answer of the wrong kind for %08h", addr);
+    dma_answer_cycles = cycle - start;
+    rdata = itcm_dma_rdata;
+    err = we ? itcm_dma_werr : itcm_dma_rerr;
   endtask
 
+  // word access through the pair port
+  task automatic dma_access(bit we, bit [31:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                            output bit [31:0] rdata);
+    bit [63:0] pair_rdata;
+    bit err;
+    dma_pair(we, addr, {wdata, wdata}, addr[2] ? {strb, 4'd0} : {4'd0, strb}, pair_rdata, err);
+    if (err) $fatal(1, "dma access %08h answered with an error", addr);
+    rdata = addr[2] ? pair_rdata[63:32] : pair_rdata[31:0];
+  endtask
+
+  function automatic bit [31:0] image_word(bit [31:0] addr);
+    return image.exists(addr) ? image[addr] : Nop;
+  endfunction
+
   task automatic load_image();
-    bit [31:0] unused;
-    foreach (image[addr]) dma_access(1, addr, image[addr], 4'hF, unused);
+    bit [63:0] unused;
+    bit err;
+    bit [31:0] pairs[$];
+    foreach (image[addr]) if (pairs.size() == 0 || pairs[$] != {addr[31:3], 3'd0}) pairs.push_back({addr[31:3], 3'd0});
+    foreach (pairs[n]) begin
+      dma_pair(1, pairs[n], {image_word(pairs[n] + 4), image_word(pairs[n])}, 8'hFF, unused, err);
+      if (err) $fatal(1, "full pair write %08h answered with an error", pairs[n]);
+    end
   endtask
 
   // per-context execution model
@@ -543,8 +549,15 @@ module tb_fetch;
           strb = 4'($urandom_range(1, 15));
           old  = image.exists(addr) ? image[addr] : 32'd0;
           if (!image.exists(addr)) begin
-            dma_access(1, addr, 32'd0, 4'hF, rdata);
-            image[addr] = 32'd0;
+            // a pair is written whole before a partial write
+            automatic bit [63:0] unused;
+            automatic bit err;
+            automatic bit [31:0] base = {addr[31:3], 3'd0};
+            automatic bit [31:0] low = image.exists(base) ? image[base] : 32'd0;
+            automatic bit [31:0] high = image.exists(base + 4) ? image[base+4] : 32'd0;
+            dma_pair(1, base, {high, low}, 8'hFF, unused, err);
+            if (!image.exists(base)) image[base] = 32'd0;
+            if (!image.exists(base + 4)) image[base+4] = 32'd0;
           end
           dma_access(1, addr, data, strb, rdata);
           for (int b = 0; b < 4; b++) if (strb[b]) old[b*8+:8] = data[b*8+:8];
@@ -633,6 +646,10 @@ module tb_fetch;
     itcm_dma_addr = '0;
     itcm_dma_wdata = '0;
     itcm_dma_wstrb = '0;
+    itcm_ecc_en = 1'b1;
+    itcm_inject_arm = 1'b0;
+    itcm_inject_double = 1'b0;
+    itcm_walk_start = 1'b0;
     measuring = 0;
     switching = 0;
     switches = 0;
