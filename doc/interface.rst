@@ -135,19 +135,37 @@ AXI4 slave
 The slave gives the SoC's DMA access to both TCMs. It accepts INCR, WRAP and
 FIXED bursts of 1 to 256 beats, narrow transfers and any write strobe. A
 burst whose size is wider than the bus (``awsize`` or ``arsize`` above 3) is
-carried out as size 3, eight bytes a beat. Each 64-bit beat is carried out
-as one or two 32-bit word accesses, and a word whose strobes are all zero is
-skipped. A partial-word write to either TCM is a
-read-modify-write of that word. Writes into the I-TCM recompute the valid bit
-stored beside each operation. Responses are OKAY. An address outside both TCM
-ranges answers DECERR, after all the W beats of a write burst have been taken.
-One read burst and one write burst are in progress at a time.
+carried out as size 3, eight bytes a beat. In the I-TCM every beat, of any
+size, is one access to the lane pair at its aligned 8-byte address, and a
+write beat with all eight strobes set writes the pair whole. In the D-TCM a
+beat is one or two 32-bit word accesses. An access whose strobes are all zero
+is skipped, and every other partial write is a read-modify-write of its word
+or pair. Writes into the I-TCM recompute the valid bit stored beside each
+operation. One read burst and one write burst are in progress at a time.
 
-With its bank free, the D-TCM takes one word in every cycle and answers it two
-cycles later, so a burst to free D-TCM banks moves one word per cycle. Read
-beats leave in the order of their bursts, whichever TCM or DECERR they come
-from. The write response of a burst leaves only once all of its writes are in
-the banks.
+================================================ =====================================
+Case                                             Response
+================================================ =====================================
+Read beat from a word or lane pair with an       SLVERR on that beat, data undefined
+uncorrectable error (either word of a 64-bit
+D-TCM beat)
+Write burst in which a partial write read an     SLVERR write response. That word or
+uncorrectable word or pair                       pair is left as it is, and the other
+                                                 writes of the burst take effect
+Address outside both TCM ranges                  DECERR, for a write after all of the
+                                                 burst's W beats have been taken
+Every other beat or burst                        OKAY
+================================================ =====================================
+
+Each TCM answers the slave's accesses in the order it took them, and the slave
+keeps at most four accesses open in each TCM. With its bank free, the D-TCM
+takes one word in every cycle and answers it two or three cycles later, so a
+burst to free D-TCM banks moves one word per cycle. The I-TCM answers a pair
+access three or more cycles after it takes it. Read beats leave in the order
+of their bursts, whichever TCM or DECERR they come from, so the first access
+of a burst to one TCM waits until the other TCM has answered every read of
+the bursts before it. The write response of a burst leaves only once its TCM
+has answered every write of the burst.
 
 The TCM banks serve the DMA after the primary. In each D-TCM bank the
 primary's load, its retried load and then its store drain or SC.W write come
@@ -175,6 +193,16 @@ offset, or a write to a read-only register, completes with ``pslverr``. The
 block may insert wait states with ``pready``, because core accesses to the
 system registers are served first. Byte strobes are honoured on writable
 registers.
+
+A write of 1 to an ``ECC_WALK`` bit while any context is running, sleeping in
+a join or waiting in WFI also completes with ``pslverr``, and no walk starts.
+While a walk of either TCM runs, a ``DBG_CTRL`` write that resumes or steps a
+context (bit 0 clear, bit 1 or 2 set) and a ``PRIMARY`` write hold ``pready``
+low until the walk has ended, and they take effect after it. Every other APB
+access, a halt request included, goes ahead. A core write of ``PRIMARY`` is
+never held and takes effect at once. No context runs during a walk, so such
+a write can only come from a store that its context issued before it halted
+and that drains during the walk.
 
 System registers
 ----------------
@@ -402,8 +430,11 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
      - 0
      - a read returns the word at ``DBG_MEM_ADDR``, a write stores to it with
        ``pstrb`` as byte enables. The access holds ``pready`` low until the
-       word has been read, or written into memory, and ends with ``pslverr`` for the system-register region, an unmapped
-       address or an AXI error response
+       word has been read, or written into memory, and ends with ``pslverr``
+       for the system-register region, an unmapped address, an AXI error
+       response, or a TCM word or lane pair with an uncorrectable error, which
+       a write then leaves as it is. A write into the I-TCM is a
+       read-modify-write of its lane pair
 
 The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
 WFI and 4 halted. After reset context 0 is running, or halted with ``DBG_PC``
@@ -418,6 +449,14 @@ quiet (``DBG_STATUS`` bit 0), completes with ``pslverr``.
 
 A core load from an unmapped system register offset raises a load access
 fault. A core store to an unmapped or read-only system register is ignored.
+
+``ECC_DTCM_ADDR`` and ``ECC_ITCM_ADDR`` hold the address of the word or lane
+pair in the core's address map (a D-TCM address is ``0x0002_0000`` or above).
+A write of a count register sets its value, and a correction reported in the
+same cycle is not added to it. A report in the cycle in which a write clears
+its ``ECC_STATUS`` bit leaves the bit set, as an error does for ``BUSERR``. An
+``ECC_INJECT`` write in the cycle in which the TCM takes the earlier injection
+keeps the arm bits written.
 
 TCM error checking
 ------------------
