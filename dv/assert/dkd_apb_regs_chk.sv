@@ -40,6 +40,9 @@ module dkd_apb_regs_chk (
   a_hold_walk :
   assert property (@(posedge clk) disable iff (!rst_n) apb_hold |-> walk_running);
 
+  c_walk_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable && apb_hold);
+
   // a core request is answered exactly two cycles after it is taken
   a_core_answer :
   assert property (@(posedge clk) disable iff (!rst_n) sr_rvalid == ($past(

@@ -11,6 +11,7 @@ module dkd_axi_slave_chk (
     input logic        s_axi_bready,
     input logic [ 1:0] s_axi_bresp,
     input logic        s_axi_rvalid,
+    input logic [ 1:0] s_axi_rresp,
     input logic        itcm_dma_req,
     input logic        itcm_dma_gnt,
     input logic        itcm_dma_we,
@@ -33,6 +34,7 @@ module dkd_axi_slave_chk (
     input logic        itcm_dbg,
     input logic        dbg_gnt,
     input logic        dbg_done,
+    input logic        dbg_err,
     input logic        aw_go,
     input logic        wr_to_tcm,
     input logic        wr_busy_reg,
@@ -262,6 +264,16 @@ module dkd_axi_slave_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ({1'b0, rq_count} + {1'b0, rd_pending_reg}) <= 4'd4);
 
+  // error responses
+  c_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && s_axi_rresp == `DKD_AXI_RESP_SLVERR);
+  c_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && s_axi_bresp == `DKD_AXI_RESP_SLVERR);
+  c_dbg_err :
+  cover property (@(posedge clk) disable iff (!rst_n) dbg_done && dbg_err);
+
   // write beats belong to an accepted burst, the response follows the last one
   a_w_in_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,6 +300,7 @@ bind dkd_axi_slave dkd_axi_slave_chk u_axi_slave_chk (
     .s_axi_bready      (s_axi_bready),
     .s_axi_bresp       (s_axi_bresp),
     .s_axi_rvalid      (s_axi_rvalid),
+    .s_axi_rresp       (s_axi_rresp),
     .itcm_dma_req      (itcm_dma_req),
     .itcm_dma_gnt      (itcm_dma_gnt),
     .itcm_dma_we       (itcm_dma_we),
@@ -310,6 +323,7 @@ bind dkd_axi_slave dkd_axi_slave_chk u_axi_slave_chk (
     .itcm_dbg          (itcm_dbg),
     .dbg_gnt           (dbg_gnt),
     .dbg_done          (dbg_done),
+    .dbg_err           (dbg_err),
     .aw_go             (aw_go),
     .wr_to_tcm         (wr_to_tcm),
     .wr_busy_reg       (wr_busy_reg),
