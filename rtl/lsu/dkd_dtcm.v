@@ -13,6 +13,9 @@ module dkd_dtcm (
     input  wire [`DKD_DTCM_AW-1:2] ld_addr,
     output wire                    ld_gnt,
     output wire [            31:0] ld_rdata,
+    output wire [            31:0] ld_rdata_fixed,
+    output wire                    ld_ecc_corr,
+    output wire                    ld_ecc_uncorr,
 
     // load retried from wb
     input  wire                    rl_valid,
@@ -20,13 +23,18 @@ module dkd_dtcm (
     input  wire [`DKD_DTCM_AW-1:2] rl_addr,
     output wire                    rl_gnt,
     output wire [            31:0] rl_rdata,
+    output wire [            31:0] rl_rdata_fixed,
+    output wire                    rl_ecc_corr,
+    output wire                    rl_ecc_uncorr,
 
-    // store drain, one port per context
+    // store drain and sc.w write, one port per context
     input  wire [                 `DKD_NCTX-1:0] wr_valid,
     input  wire [`DKD_NCTX*(`DKD_DTCM_AW-2)-1:0] wr_addr,
     input  wire [              `DKD_NCTX*32-1:0] wr_data,
     input  wire [               `DKD_NCTX*4-1:0] wr_strb,
+    input  wire [               `DKD_NCTX*7-1:0] wr_check,
     output reg  [                 `DKD_NCTX-1:0] wr_done,
+    output reg  [                 `DKD_NCTX-1:0] wr_drop,
 
     // dma port
     input  wire                    dtcm_dma_req,
@@ -37,24 +45,42 @@ module dkd_dtcm (
     input  wire [             3:0] dtcm_dma_wstrb,
     output wire                    dtcm_dma_rvalid,
     output wire [            31:0] dtcm_dma_rdata,
+    output wire                    dtcm_dma_rerr,
     output wire                    dtcm_dma_wdone,
+    output wire                    dtcm_dma_werr,
 
     // dma write reaching its bank, for the reservations
     output wire                    dma_bank_write,
-    output wire [`DKD_DTCM_AW-1:4] dma_bank_index
+    output wire [`DKD_DTCM_AW-1:4] dma_bank_index,
+
+    // error checking control and report
+    input  wire                    ecc_en,
+    input  wire                    inject_arm,
+    input  wire                    inject_double,
+    output wire                    inject_done,
+    input  wire                    walk_start,
+    output wire                    walk_busy,
+    output wire [             2:0] ecc_corr_count,
+    output wire                    ecc_uncorr,
+    output wire [`DKD_DTCM_AW-1:2] ecc_addr
 );
 
   localparam integer Ctx = `DKD_NCTX;
   localparam integer CtxW = `DKD_CTX_W;
   localparam integer Banks = 4;
   localparam integer BankW = 2;
+  localparam integer Tiles = 4;
+  localparam integer TileW = 2;
   localparam integer WordW = `DKD_DTCM_AW - 2;
   localparam integer IndexW = WordW - BankW;
-  localparam integer Depth = 1 << IndexW;
+  localparam integer RowW = IndexW - TileW;
+  localparam integer Rows = 1 << RowW;
   localparam integer DataW = 32;
-  localparam integer SpareW = 7;
-  localparam integer RamW = DataW + SpareW;
+  localparam integer CheckW = 7;
+  localparam integer CodeW = DataW + CheckW;
+  localparam integer CountW = 3;
   localparam [3:0] FullStrb = 4'hF;
+  localparam [RowW-1:0] LastRow = {RowW{1'b1}};
 
   function automatic [DataW-1:0] merge_bytes;
     input [DataW-1:0] base;
@@ -88,38 +114,110 @@ module dkd_dtcm (
     end
   endfunction
 
-  // bank rams
-  reg  [   Banks-1:0] ram_en;
-  reg  [   Banks-1:0] ram_we;
-  reg  [Banks*IndexW-1:0] ram_addr;
-  reg  [Banks*DataW-1:0] ram_wdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // spare bits are reserved for ecc and read back unused
-  wire [Banks*RamW-1:0] ram_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [Banks*DataW-1:0] bank_word;
+  integer c;
+  integer d;
+  integer k;
+
+  // walk state
+  reg walk_busy_reg;
+  reg [RowW-1:0] walk_row_reg;
+
+  // requests are masked in reset because the registers are unknown until the
+  // first clock edge, and a stray write would corrupt the ram
+  wire run = rst_n & ~walk_busy_reg;
+
+  // bank rams, four tiles a bank so that the walk writes every macro at once
+  reg [Banks-1:0] ram_en;
+  reg [Banks-1:0] ram_we;
+  reg [Banks*IndexW-1:0] ram_addr;
+  reg [Banks*CodeW-1:0] ram_wdata;
+  reg [Banks*TileW-1:0] tile_sel_reg;
+  wire [Banks*CodeW-1:0] bank_code;
 
   genvar b;
+  genvar t;
   generate
     for (b = 0; b < Banks; b = b + 1) begin : g_bank
-      dkd_ram_sp #(
-          .DEPTH (Depth),
-          .WIDTH (RamW),
-          .ADDR_W(IndexW)
-      ) u_ram (
-          .clk  (clk),
-          .en   (ram_en[b]),
-          .we   (ram_we[b]),
-          .addr (ram_addr[b*IndexW+:IndexW]),
-          .wdata({{SpareW{1'b0}}, ram_wdata[b*DataW+:DataW]}),
-          .rdata(ram_rdata[b*RamW+:RamW])
-      );
-      assign bank_word[b*DataW+:DataW] = ram_rdata[b*RamW+:DataW];
+      wire [Tiles*CodeW-1:0] tile_rdata;
+      wire [TileW-1:0] tile = ram_addr[b*IndexW+RowW+:TileW];
+      for (t = 0; t < Tiles; t = t + 1) begin : g_tile
+        localparam [TileW-1:0] TileId = t;
+        wire tile_en = walk_busy_reg | (ram_en[b] & (tile == TileId));
+        dkd_ram_sp #(
+            .DEPTH (Rows),
+            .WIDTH (CodeW),
+            .ADDR_W(RowW)
+        ) u_ram (
+            .clk  (clk),
+            .en   (tile_en),
+            .we   (walk_busy_reg | ram_we[b]),
+            .addr (walk_busy_reg ? walk_row_reg : ram_addr[b*IndexW+:RowW]),
+            .wdata(walk_busy_reg ? {CodeW{1'b0}} : ram_wdata[b*CodeW+:CodeW]),
+            .rdata(tile_rdata[t*CodeW+:CodeW])
+        );
+      end
+      assign bank_code[b*CodeW+:CodeW] = tile_rdata[tile_sel_reg[b*TileW+:TileW]*CodeW+:CodeW];
     end
   endgenerate
 
-  integer c;
-  integer k;
+  // bank reads of the last cycle and their decode
+  reg [Banks-1:0] rd_valid_reg;
+  reg [Banks*IndexW-1:0] rd_index_reg;
+  reg [Banks*Ctx-1:0] rd_drain_reg;
+  reg [Banks-1:0] rd_dma_reg;
+  reg [DataW-1:0] dma_wdata_reg;
+  reg [3:0] dma_wstrb_reg;
+
+  wire [Banks*DataW-1:0] bank_fixed;
+  wire [Banks-1:0] bank_corr;
+  wire [Banks-1:0] bank_uncorr;
+  reg [Banks*DataW-1:0] bank_base;
+  reg [Banks*DataW-1:0] bank_update;
+  reg [Banks*4-1:0] bank_strb;
+  reg [Banks*DataW-1:0] bank_merged;
+  wire [Banks*CheckW-1:0] bank_check;
+  reg [Banks*CodeW-1:0] bank_new_code;
+  wire [Banks-1:0] bank_corr_seen = {Banks{ecc_en}} & rd_valid_reg & bank_corr;
+  wire [Banks-1:0] bank_uncorr_seen = {Banks{ecc_en}} & rd_valid_reg & bank_uncorr;
+
+  generate
+    for (b = 0; b < Banks; b = b + 1) begin : g_code
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CheckW-1:0] syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+      dkd_ecc39_dec u_dec (
+          .data         (bank_code[b*CodeW+:DataW]),
+          .check        (bank_code[b*CodeW+DataW+:CheckW]),
+          .syndrome     (syndrome),
+          .correctable  (bank_corr[b]),
+          .uncorrectable(bank_uncorr[b]),
+          .data_fixed   (bank_fixed[b*DataW+:DataW])
+      );
+      dkd_ecc39_enc u_enc (
+          .data (bank_merged[b*DataW+:DataW]),
+          .check(bank_check[b*CheckW+:CheckW])
+      );
+    end
+  endgenerate
+
+  // correction and the merge of a read-modify-write, encoded into its
+  // requester's register. A plain read merges nothing
+  always @* begin
+    for (k = 0; k < Banks; k = k + 1) begin
+      bank_base[k*DataW+:DataW] = ecc_en ? bank_fixed[k*DataW+:DataW] : bank_code[k*CodeW+:DataW];
+      bank_update[k*DataW+:DataW] = rd_dma_reg[k] ? dma_wdata_reg : {DataW{1'b0}};
+      bank_strb[k*4+:4] = rd_dma_reg[k] ? dma_wstrb_reg : 4'h0;
+      for (c = 0; c < Ctx; c = c + 1) begin
+        if (rd_drain_reg[k*Ctx+c]) begin
+          bank_update[k*DataW+:DataW] = wr_data[c*DataW+:DataW];
+          bank_strb[k*4+:4] = wr_strb[c*4+:4];
+        end
+      end
+      bank_merged[k*DataW+:DataW] =
+          merge_bytes(bank_base[k*DataW+:DataW], bank_update[k*DataW+:DataW], bank_strb[k*4+:4]);
+      bank_new_code[k*CodeW+:CodeW] = {bank_check[k*CheckW+:CheckW], bank_merged[k*DataW+:DataW]};
+    end
+  end
 
   // request decode
   wire [BankW-1:0] ld_bank = ld_addr[BankW+1:2];
@@ -132,25 +230,32 @@ module dkd_dtcm (
   // slave's request path through the arbitration to the far bank macros did
   // not close at 400 MHz. The skid register keeps the grant off the arbitration
   // and still takes one word per cycle while the request register drains.
+  // Check bits are made at the port, so no encoder sits behind the registers.
   reg dma_valid_reg;
   reg dma_we_reg;
   reg dma_full_reg;
   reg [Banks-1:0] dma_sel_reg;
   reg [IndexW-1:0] dma_index_reg;
-  reg [DataW-1:0] dma_wdata_reg;
-  reg [3:0] dma_wstrb_reg;
+  reg [CheckW-1:0] dma_check_reg;
   reg skid_valid_reg;
   reg skid_we_reg;
   reg skid_full_reg;
   reg [Banks-1:0] skid_sel_reg;
   reg [IndexW-1:0] skid_index_reg;
   reg [DataW-1:0] skid_wdata_reg;
+  reg [CheckW-1:0] skid_check_reg;
   reg [3:0] skid_wstrb_reg;
 
+  wire [CheckW-1:0] port_check;
   wire [Banks-1:0] port_sel = {{(Banks - 1) {1'b0}}, 1'b1} << dtcm_dma_addr[BankW+1:2];
   wire port_full = dtcm_dma_wstrb == FullStrb;
   wire dma_finish;
   wire dma_free = ~dma_valid_reg | dma_finish;
+
+  dkd_ecc39_enc u_port_enc (
+      .data (dtcm_dma_wdata),
+      .check(port_check)
+  );
 
   assign dtcm_dma_gnt = rst_n & dtcm_dma_req & ~skid_valid_reg;
 
@@ -173,6 +278,7 @@ module dkd_dtcm (
       skid_sel_reg   <= port_sel;
       skid_index_reg <= dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
       skid_wdata_reg <= dtcm_dma_wdata;
+      skid_check_reg <= port_check;
       skid_wstrb_reg <= dtcm_dma_wstrb;
     end
     if (dma_free && skid_valid_reg) begin
@@ -181,6 +287,7 @@ module dkd_dtcm (
       dma_sel_reg   <= skid_sel_reg;
       dma_index_reg <= skid_index_reg;
       dma_wdata_reg <= skid_wdata_reg;
+      dma_check_reg <= skid_check_reg;
       dma_wstrb_reg <= skid_wstrb_reg;
     end else if (dma_free && dtcm_dma_gnt) begin
       dma_we_reg    <= dtcm_dma_we;
@@ -188,61 +295,78 @@ module dkd_dtcm (
       dma_sel_reg   <= port_sel;
       dma_index_reg <= dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
       dma_wdata_reg <= dtcm_dma_wdata;
+      dma_check_reg <= port_check;
       dma_wstrb_reg <= dtcm_dma_wstrb;
-    end
-  end
-
-  // word of the dma bank, one-hot select
-  reg [DataW-1:0] dma_bank_word;
-
-  always @* begin
-    dma_bank_word = {DataW{1'b0}};
-    for (k = 0; k < Banks; k = k + 1) begin
-      if (dma_sel_reg[k]) begin
-        dma_bank_word = dma_bank_word | bank_word[k*DataW+:DataW];
-      end
     end
   end
 
   wire [Ctx-1:0] primary_mask = primary_valid ? ({{(Ctx - 1) {1'b0}}, 1'b1} << primary_ctx) : {Ctx{1'b0}};
 
-  // read-modify-write state of each drain and of dma
+  // read-modify-write state of each drain and of dma. rdpend: the read is on
+  // the ram output and is merged into the register. have: the register holds
+  // the encoded word to write, or drop says the read was uncorrectable
   reg [Ctx-1:0] wr_have_reg;
   reg [Ctx-1:0] wr_rdpend_reg;
+  reg [Ctx-1:0] wr_drop_reg;
   reg [Ctx-1:0] wr_restart_reg;
-  reg [Ctx*DataW-1:0] wr_word_reg;
+  reg [Ctx*CodeW-1:0] wr_word_reg;
   reg dma_have_reg;
   reg dma_rdpend_reg;
-  reg [DataW-1:0] dma_word_reg;
+  reg dma_drop_reg;
+  reg [CodeW-1:0] dma_word_reg;
 
   reg [Ctx*BankW-1:0] wr_bank;
   reg [Ctx*IndexW-1:0] wr_index;
+  reg [Ctx-1:0] wr_full;
   reg [Ctx-1:0] wr_write_phase;
-  reg [Ctx*DataW-1:0] wr_merged;
+  reg [Ctx-1:0] wr_want;
+  reg [Ctx*CodeW-1:0] wr_code;
   always @* begin
     for (c = 0; c < Ctx; c = c + 1) begin
       wr_bank[c*BankW+:BankW] = wr_addr[c*WordW+:BankW];
       wr_index[c*IndexW+:IndexW] = wr_addr[c*WordW+BankW+:IndexW];
-      wr_write_phase[c] = (wr_strb[c*4+:4] == FullStrb) | wr_have_reg[c] | wr_rdpend_reg[c];
-      // a write right after its read merges the ram output directly, which is
-      // the longest path of the unit
-      wr_merged[c*DataW+:DataW] = merge_bytes(
-        wr_rdpend_reg[c] ? bank_word[wr_bank[c*BankW+:BankW]*DataW+:DataW] :
-                             wr_word_reg[c*DataW+:DataW],
-        wr_data[c*DataW+:DataW],
-        wr_strb[c*4+:4]
-      );
+      wr_full[c] = wr_strb[c*4+:4] == FullStrb;
+      wr_write_phase[c] = wr_full[c] | (wr_have_reg[c] & ~wr_drop_reg[c]);
+      wr_want[c] = wr_valid[c] & ~wr_rdpend_reg[c] & ~(wr_have_reg[c] & wr_drop_reg[c]);
+      wr_code[c*CodeW+:CodeW] = wr_full[c] ?
+          {wr_check[c*CheckW+:CheckW], wr_data[c*DataW+:DataW]} : wr_word_reg[c*CodeW+:CodeW];
     end
   end
 
-  wire dma_write_phase = dma_we_reg & (dma_full_reg | dma_have_reg | dma_rdpend_reg);
-  wire [DataW-1:0] dma_merged = merge_bytes(
-      dma_rdpend_reg ? dma_bank_word : dma_word_reg, dma_wdata_reg, dma_wstrb_reg
-  );
+  wire dma_write_phase = dma_we_reg & (dma_full_reg | (dma_have_reg & ~dma_drop_reg));
+  wire dma_want = dma_valid_reg & ~dma_rdpend_reg & ~(dma_have_reg & dma_drop_reg);
+  wire [CodeW-1:0] dma_code = dma_full_reg ? {dma_check_reg, dma_wdata_reg} : dma_word_reg;
+
+  // words locked in the cycle between a read and its merge. Another writer
+  // cannot write the word of the primary's read-modify-write then, so the
+  // primary never restarts, and dma cannot write the word of a secondary
+  // read-modify-write that it restarted once already
+  reg [Ctx-1:0] wr_locked;
+  reg dma_locked;
+  always @* begin
+    dma_locked = 1'b0;
+    for (c = 0; c < Ctx; c = c + 1) begin
+      wr_locked[c] = 1'b0;
+      for (d = 0; d < Ctx; d = d + 1) begin
+        if (d != c && wr_valid[d] && wr_rdpend_reg[d] && primary_mask[d] &&
+            wr_addr[d*WordW+:WordW] == wr_addr[c*WordW+:WordW]) begin
+          wr_locked[c] = 1'b1;
+        end
+      end
+      if (wr_valid[c] && wr_rdpend_reg[c] && (primary_mask[c] || wr_restart_reg[c]) &&
+          dma_sel_reg[wr_bank[c*BankW+:BankW]] && dma_index_reg == wr_index[c*IndexW+:IndexW]) begin
+        dma_locked = 1'b1;
+      end
+    end
+  end
+
+  // scrub register
+  reg scrub_valid_reg;
+  reg [BankW-1:0] scrub_bank_reg;
+  reg [IndexW-1:0] scrub_index_reg;
+  reg [CodeW-1:0] scrub_code_reg;
 
   // bank arbitration
-  // requests are masked in reset because the registers are unknown until the
-  // first clock edge, and a stray write would corrupt the ram
   reg [Banks-1:0] dma_turn_reg;
   reg [Banks-1:0] drain_turn_reg;
   reg [Banks*CtxW-1:0] rr_ptr_reg;
@@ -250,6 +374,7 @@ module dkd_dtcm (
   reg [Banks-1:0] grant_ld;
   reg [Banks-1:0] grant_rl;
   reg [Banks-1:0] grant_dma;
+  reg [Banks-1:0] grant_scrub;
   reg [Banks*Ctx-1:0] grant_wr;
   reg [Banks-1:0] contend;
   reg [Ctx-1:0] bank_wr_req;
@@ -257,6 +382,7 @@ module dkd_dtcm (
   reg bank_ld_req;
   reg bank_rl_req;
   reg bank_dma_req;
+  reg bank_scrub_req;
   reg sec_req;
   reg sec_load_req;
   reg [Banks-1:0] drain_contend;
@@ -266,25 +392,29 @@ module dkd_dtcm (
     grant_ld = {Banks{1'b0}};
     grant_rl = {Banks{1'b0}};
     grant_dma = {Banks{1'b0}};
+    grant_scrub = {Banks{1'b0}};
     grant_wr = {(Banks * Ctx) {1'b0}};
     contend = {Banks{1'b0}};
     drain_contend = {Banks{1'b0}};
     for (k = 0; k < Banks; k = k + 1) begin
       for (c = 0; c < Ctx; c = c + 1) begin
-        bank_wr_req[c] = rst_n & wr_valid[c] & (wr_bank[c*BankW+:BankW] == k[BankW-1:0]);
+        bank_wr_req[c] = run & wr_want[c] & ~(wr_write_phase[c] & wr_locked[c]) &
+            (wr_bank[c*BankW+:BankW] == k[BankW-1:0]);
       end
       sec_wr_req = bank_wr_req & ~primary_mask;
-      bank_ld_req = rst_n & ld_valid & (ld_bank == k[BankW-1:0]);
-      bank_rl_req = rst_n & rl_valid & (rl_bank == k[BankW-1:0]);
-      bank_dma_req = rst_n & dma_valid_reg & dma_sel_reg[k];
+      bank_ld_req = run & ld_valid & (ld_bank == k[BankW-1:0]);
+      bank_rl_req = run & rl_valid & (rl_bank == k[BankW-1:0]);
+      bank_dma_req = run & dma_want & ~(dma_write_phase & dma_locked) & dma_sel_reg[k];
+      // the scrub takes the dma's place when dma does not want the bank
+      bank_scrub_req = run & scrub_valid_reg & (scrub_bank_reg == k[BankW-1:0]) & ~bank_dma_req;
       // the primary's requests win first, so sec_req counts only secondaries
       sec_load_req = bank_rl_req | bank_ld_req;
       sec_req = sec_load_req | (sec_wr_req != {Ctx{1'b0}});
       // a drain that dma already restarted once writes ahead of a dma write to
       // its word, so a dma stream to one word cannot restart it again
       for (c = 0; c < Ctx; c = c + 1) begin
-        hold_wr_req[c] = sec_wr_req[c] & wr_restart_reg[c] & (wr_have_reg[c] | wr_rdpend_reg[c]) &
-            bank_dma_req & dma_we_reg & (dma_index_reg == wr_index[c*IndexW+:IndexW]);
+        hold_wr_req[c] = sec_wr_req[c] & wr_restart_reg[c] & wr_have_reg[c] & bank_dma_req &
+            dma_write_phase & (dma_index_reg == wr_index[c*IndexW+:IndexW]);
       end
 
       if (bank_ld_req && ld_primary) begin
@@ -296,31 +426,39 @@ module dkd_dtcm (
       end else if (hold_wr_req != {Ctx{1'b0}}) begin
         grant_wr[k*Ctx+:Ctx] = round_robin(hold_wr_req, rr_ptr_reg[k*CtxW+:CtxW]);
         contend[k] = 1'b1;
-      end else if (bank_dma_req && (dma_turn_reg[k] || !sec_req)) begin
-        grant_dma[k] = 1'b1;
-        contend[k]   = sec_req;
+      end else if ((bank_dma_req || bank_scrub_req) && (dma_turn_reg[k] || !sec_req)) begin
+        grant_dma[k]   = bank_dma_req;
+        grant_scrub[k] = bank_scrub_req;
+        contend[k]     = sec_req;
       end else if (sec_wr_req != {Ctx{1'b0}} && (drain_turn_reg[k] || !sec_load_req)) begin
         grant_wr[k*Ctx+:Ctx] = round_robin(sec_wr_req, rr_ptr_reg[k*CtxW+:CtxW]);
-        contend[k] = bank_dma_req;
+        contend[k] = bank_dma_req | bank_scrub_req;
         drain_contend[k] = sec_load_req;
       end else if (bank_rl_req) begin
         grant_rl[k] = 1'b1;
-        contend[k] = bank_dma_req;
+        contend[k] = bank_dma_req | bank_scrub_req;
         drain_contend[k] = (sec_wr_req != {Ctx{1'b0}});
       end else if (bank_ld_req) begin
         grant_ld[k] = 1'b1;
-        contend[k] = bank_dma_req;
+        contend[k] = bank_dma_req | bank_scrub_req;
         drain_contend[k] = (sec_wr_req != {Ctx{1'b0}});
       end
     end
   end
+
+  // injection: the lowest bank written by a drain or dma takes it
+  reg inject_taken_reg;
+  reg inject_done_reg;
+  reg [Banks-1:0] inject_take;
+  wire inject_ready = inject_arm & ~inject_taken_reg;
 
   // ram controls
   always @* begin
     ram_en = {Banks{1'b0}};
     ram_we = {Banks{1'b0}};
     ram_addr = {(Banks * IndexW) {1'b0}};
-    ram_wdata = {(Banks * DataW) {1'b0}};
+    ram_wdata = {(Banks * CodeW) {1'b0}};
+    inject_take = {Banks{1'b0}};
     for (k = 0; k < Banks; k = k + 1) begin
       if (grant_ld[k]) begin
         ram_en[k] = 1'b1;
@@ -332,52 +470,98 @@ module dkd_dtcm (
         ram_en[k] = 1'b1;
         ram_we[k] = dma_write_phase;
         ram_addr[k*IndexW+:IndexW] = dma_index_reg;
-        ram_wdata[k*DataW+:DataW] = dma_merged;
+        ram_wdata[k*CodeW+:CodeW] = dma_code;
+      end else if (grant_scrub[k]) begin
+        ram_en[k] = 1'b1;
+        ram_we[k] = 1'b1;
+        ram_addr[k*IndexW+:IndexW] = scrub_index_reg;
+        ram_wdata[k*CodeW+:CodeW] = scrub_code_reg;
       end else begin
         for (c = 0; c < Ctx; c = c + 1) begin
           if (grant_wr[k*Ctx+c]) begin
             ram_en[k] = 1'b1;
             ram_we[k] = wr_write_phase[c];
             ram_addr[k*IndexW+:IndexW] = wr_index[c*IndexW+:IndexW];
-            ram_wdata[k*DataW+:DataW] = wr_merged[c*DataW+:DataW];
+            ram_wdata[k*CodeW+:CodeW] = wr_code[c*CodeW+:CodeW];
           end
         end
+      end
+      if (inject_ready && ram_we[k] && !grant_scrub[k] && inject_take == {Banks{1'b0}}) begin
+        inject_take[k] = 1'b1;
+        ram_wdata[k*CodeW+:2] = ram_wdata[k*CodeW+:2] ^ {inject_double, 1'b1};
       end
     end
   end
 
-  // grants back to the requesters
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_taken_reg <= 1'b0;
+      inject_done_reg  <= 1'b0;
+    end else begin
+      inject_taken_reg <= inject_arm & (inject_taken_reg | (inject_take != {Banks{1'b0}}));
+      inject_done_reg  <= inject_take != {Banks{1'b0}};
+    end
+  end
+
+  assign inject_done = inject_done_reg;
+
+  // writes that reach a word. A scrub writes the value that every reader
+  // already gets, so it restarts no read-modify-write
   reg [Ctx-1:0] wr_granted;
   reg [Ctx-1:0] wr_clobber;
   reg [Ctx-1:0] wr_dma_clobber;
+  reg [Ctx-1:0] wr_finish_drop;
   reg dma_clobber;
+  reg [Banks-1:0] bank_store;
 
   always @* begin
+    bank_store = ram_we & ~grant_scrub;
     for (c = 0; c < Ctx; c = c + 1) begin
       wr_granted[c] = grant_wr[wr_bank[c*BankW+:BankW]*Ctx+c];
-      wr_done[c] = wr_granted[c] & wr_write_phase[c];
-      wr_clobber[c] = ram_we[wr_bank[c*BankW+:BankW]] &
+      wr_finish_drop[c] = run & wr_valid[c] & wr_have_reg[c] & wr_drop_reg[c];
+      wr_done[c] = (wr_granted[c] & wr_write_phase[c]) | wr_finish_drop[c];
+      wr_drop[c] = wr_finish_drop[c];
+      wr_clobber[c] = bank_store[wr_bank[c*BankW+:BankW]] &
           (ram_addr[wr_bank[c*BankW+:BankW]*IndexW+:IndexW] == wr_index[c*IndexW+:IndexW]);
       wr_dma_clobber[c] = wr_clobber[c] & grant_dma[wr_bank[c*BankW+:BankW]];
     end
     dma_clobber = 1'b0;
     for (k = 0; k < Banks; k = k + 1) begin
-      if (dma_sel_reg[k] && ram_we[k] && (ram_addr[k*IndexW+:IndexW] == dma_index_reg)) begin
+      if (dma_sel_reg[k] && bank_store[k] && (ram_addr[k*IndexW+:IndexW] == dma_index_reg)) begin
         dma_clobber = 1'b1;
       end
     end
   end
 
-  wire dma_granted = |grant_dma;
-  assign dma_finish = dma_granted & (~dma_we_reg | dma_write_phase);
-  assign dma_bank_write = dma_finish & dma_we_reg;
+  wire dma_granted = grant_dma != {Banks{1'b0}};
+  wire dma_finish_drop = run & dma_valid_reg & dma_have_reg & dma_drop_reg;
+  assign dma_finish = (dma_granted & (~dma_we_reg | dma_write_phase)) | dma_finish_drop;
+  assign dma_bank_write = dma_granted & dma_write_phase;
   assign dma_bank_index = dma_index_reg;
   assign ld_gnt = grant_ld[ld_bank];
   assign rl_gnt = grant_rl[rl_bank];
 
+  // the dma bank read in the last cycle, one-hot, for both the merge of a
+  // partial write and the answer of a read
+  reg [Banks-1:0] dma_read_sel_reg;
+  reg [CodeW-1:0] dma_read_code;
+  reg dma_read_uncorr;
+
+  always @* begin
+    dma_read_code   = {CodeW{1'b0}};
+    dma_read_uncorr = 1'b0;
+    for (k = 0; k < Banks; k = k + 1) begin
+      if (dma_read_sel_reg[k]) begin
+        dma_read_code   = dma_read_code | bank_new_code[k*CodeW+:CodeW];
+        dma_read_uncorr = dma_read_uncorr | bank_uncorr_seen[k];
+      end
+    end
+  end
+
   // read-modify-write tracking
-  // a word read for a merge is kept while higher-priority accesses take the
-  // bank, and dropped when another writer stores to the same word
+  // a merged word is kept while higher-priority accesses take the bank, and
+  // dropped when another writer stores to the same word. The walk writes
+  // every word, so it restarts them all
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_have_reg <= {Ctx{1'b0}};
@@ -387,7 +571,7 @@ module dkd_dtcm (
       dma_rdpend_reg <= 1'b0;
     end else begin
       for (c = 0; c < Ctx; c = c + 1) begin
-        if (!wr_valid[c] || wr_done[c]) begin
+        if (!wr_valid[c] || wr_done[c] || walk_busy_reg) begin
           wr_have_reg[c]    <= 1'b0;
           wr_rdpend_reg[c]  <= 1'b0;
           wr_restart_reg[c] <= 1'b0;
@@ -399,7 +583,7 @@ module dkd_dtcm (
           end
         end
       end
-      if (dma_free) begin
+      if (dma_free || walk_busy_reg) begin
         dma_have_reg   <= 1'b0;
         dma_rdpend_reg <= 1'b0;
       end else begin
@@ -412,11 +596,13 @@ module dkd_dtcm (
   always @(posedge clk) begin
     for (c = 0; c < Ctx; c = c + 1) begin
       if (wr_rdpend_reg[c]) begin
-        wr_word_reg[c*DataW+:DataW] <= bank_word[wr_bank[c*BankW+:BankW]*DataW+:DataW];
+        wr_word_reg[c*CodeW+:CodeW] <= bank_new_code[wr_bank[c*BankW+:BankW]*CodeW+:CodeW];
+        wr_drop_reg[c] <= bank_uncorr_seen[wr_bank[c*BankW+:BankW]];
       end
     end
     if (dma_rdpend_reg) begin
-      dma_word_reg <= dma_bank_word;
+      dma_word_reg <= dma_read_code;
+      dma_drop_reg <= dma_read_uncorr;
     end
   end
 
@@ -430,7 +616,7 @@ module dkd_dtcm (
     end else begin
       for (k = 0; k < Banks; k = k + 1) begin
         if (contend[k]) begin
-          dma_turn_reg[k] <= ~grant_dma[k];
+          dma_turn_reg[k] <= ~(grant_dma[k] | grant_scrub[k]);
         end
         if (drain_contend[k]) begin
           drain_turn_reg[k] <= (grant_wr[k*Ctx+:Ctx] == {Ctx{1'b0}});
@@ -444,43 +630,170 @@ module dkd_dtcm (
     end
   end
 
-  // read data routing
-  reg [BankW-1:0] ld_bank_reg;
-  reg [BankW-1:0] rl_bank_reg;
-  reg [Banks-1:0] dma_answer_sel_reg;
-  reg dma_rvalid_reg;
-  reg dma_wdone_reg;
-  reg [DataW-1:0] dma_rdata;
+  // bank reads
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= {Banks{1'b0}};
+    end else begin
+      rd_valid_reg <= ram_en & ~ram_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < Banks; k = k + 1) begin
+      if (ram_en[k] && !ram_we[k]) begin
+        tile_sel_reg[k*TileW+:TileW] <= ram_addr[k*IndexW+RowW+:TileW];
+      end
+      for (c = 0; c < Ctx; c = c + 1) begin
+        rd_drain_reg[k*Ctx+c] <= grant_wr[k*Ctx+c] & ~wr_write_phase[c];
+      end
+    end
+    rd_index_reg <= ram_addr;
+    rd_dma_reg <= grant_dma & {Banks{dma_we_reg & ~dma_write_phase}};
+    dma_read_sel_reg <= grant_dma & {Banks{~dma_write_phase}};
+  end
+
+  // scrub: loaded by a plain read that finds a correctable error, cancelled
+  // by any other write to its word. A read-modify-write writes its corrected
+  // word itself, so its read loads nothing
+  reg [Banks-1:0] scrub_load;
+  reg [CodeW-1:0] scrub_load_code;
+  reg [BankW-1:0] scrub_load_bank;
+  reg [IndexW-1:0] scrub_load_index;
+  reg scrub_cancel;
+
+  always @* begin
+    scrub_load = {Banks{1'b0}};
+    scrub_load_code = {CodeW{1'b0}};
+    scrub_load_bank = {BankW{1'b0}};
+    scrub_load_index = {IndexW{1'b0}};
+    for (k = Banks - 1; k >= 0; k = k - 1) begin
+      if (bank_corr_seen[k] && !rd_dma_reg[k] && (rd_drain_reg[k*Ctx+:Ctx] == {Ctx{1'b0}}) &&
+          !(bank_store[k] && ram_addr[k*IndexW+:IndexW] == rd_index_reg[k*IndexW+:IndexW])) begin
+        scrub_load = {{(Banks - 1) {1'b0}}, 1'b1} << k;
+        scrub_load_code = bank_new_code[k*CodeW+:CodeW];
+        scrub_load_bank = k[BankW-1:0];
+        scrub_load_index = rd_index_reg[k*IndexW+:IndexW];
+      end
+    end
+    scrub_cancel = bank_store[scrub_bank_reg] &
+        (ram_addr[scrub_bank_reg*IndexW+:IndexW] == scrub_index_reg);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || walk_busy_reg) begin
+      scrub_valid_reg <= 1'b0;
+    end else if (scrub_valid_reg) begin
+      scrub_valid_reg <= ~scrub_cancel & (grant_scrub == {Banks{1'b0}});
+    end else begin
+      scrub_valid_reg <= scrub_load != {Banks{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!scrub_valid_reg) begin
+      scrub_code_reg  <= scrub_load_code;
+      scrub_bank_reg  <= scrub_load_bank;
+      scrub_index_reg <= scrub_load_index;
+    end
+  end
+
+  // report of the reads of the last cycle
+  reg [CountW-1:0] count_next;
+  reg [WordW-1:0] addr_next;
+  reg [CountW-1:0] count_reg;
+  reg uncorr_reg;
+  reg [WordW-1:0] addr_reg;
+
+  always @* begin
+    count_next = {CountW{1'b0}};
+    addr_next  = {WordW{1'b0}};
+    for (k = Banks - 1; k >= 0; k = k - 1) begin
+      count_next = count_next + {{(CountW - 1) {1'b0}}, bank_corr_seen[k]};
+      if (bank_corr_seen[k]) begin
+        addr_next = {rd_index_reg[k*IndexW+:IndexW], k[BankW-1:0]};
+      end
+    end
+    for (k = Banks - 1; k >= 0; k = k - 1) begin
+      if (bank_uncorr_seen[k]) begin
+        addr_next = {rd_index_reg[k*IndexW+:IndexW], k[BankW-1:0]};
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dma_rvalid_reg <= 1'b0;
-      dma_wdone_reg  <= 1'b0;
+      count_reg  <= {CountW{1'b0}};
+      uncorr_reg <= 1'b0;
     end else begin
+      count_reg  <= count_next;
+      uncorr_reg <= bank_uncorr_seen != {Banks{1'b0}};
+    end
+    addr_reg <= addr_next;
+  end
+
+  assign ecc_corr_count = count_reg;
+  assign ecc_uncorr = uncorr_reg;
+  assign ecc_addr = addr_reg;
+
+  // walk
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_busy_reg <= 1'b0;
+      walk_row_reg  <= {RowW{1'b0}};
+    end else if (walk_busy_reg) begin
+      walk_row_reg  <= walk_row_reg + 1'b1;
+      walk_busy_reg <= walk_row_reg != LastRow;
+    end else if (walk_start) begin
+      walk_busy_reg <= 1'b1;
+      walk_row_reg  <= {RowW{1'b0}};
+    end
+  end
+
+  assign walk_busy = walk_busy_reg;
+
+  // answers
+  reg [BankW-1:0] ld_bank_reg;
+  reg [BankW-1:0] rl_bank_reg;
+  reg ld_read_reg;
+  reg rl_read_reg;
+  reg dma_rvalid_reg;
+  reg dma_wdone_reg;
+  reg dma_werr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_read_reg <= 1'b0;
+      rl_read_reg <= 1'b0;
+      dma_rvalid_reg <= 1'b0;
+      dma_wdone_reg <= 1'b0;
+      dma_werr_reg <= 1'b0;
+    end else begin
+      ld_read_reg <= ld_gnt;
+      rl_read_reg <= rl_gnt;
       dma_rvalid_reg <= dma_finish & ~dma_we_reg;
-      dma_wdone_reg  <= dma_finish & dma_we_reg;
+      dma_wdone_reg <= dma_finish & dma_we_reg;
+      dma_werr_reg <= dma_finish_drop;
     end
   end
 
   always @(posedge clk) begin
     ld_bank_reg <= ld_bank;
     rl_bank_reg <= rl_bank;
-    dma_answer_sel_reg <= dma_sel_reg;
   end
 
-  always @* begin
-    dma_rdata = {DataW{1'b0}};
-    for (k = 0; k < Banks; k = k + 1) begin
-      if (dma_answer_sel_reg[k]) begin
-        dma_rdata = dma_rdata | bank_word[k*DataW+:DataW];
-      end
-    end
-  end
-
-  assign ld_rdata = bank_word[ld_bank_reg*DataW+:DataW];
-  assign rl_rdata = bank_word[rl_bank_reg*DataW+:DataW];
+  assign ld_rdata = bank_code[ld_bank_reg*CodeW+:DataW];
+  assign ld_rdata_fixed = bank_base[ld_bank_reg*DataW+:DataW];
+  assign ld_ecc_corr = ld_read_reg & bank_corr_seen[ld_bank_reg];
+  assign ld_ecc_uncorr = ld_read_reg & bank_uncorr_seen[ld_bank_reg];
+  assign rl_rdata = bank_code[rl_bank_reg*CodeW+:DataW];
+  assign rl_rdata_fixed = bank_base[rl_bank_reg*DataW+:DataW];
+  assign rl_ecc_corr = rl_read_reg & bank_corr_seen[rl_bank_reg];
+  assign rl_ecc_uncorr = rl_read_reg & bank_uncorr_seen[rl_bank_reg];
   assign dtcm_dma_rvalid = dma_rvalid_reg;
-  assign dtcm_dma_rdata = dma_rdata;
+  assign dtcm_dma_rdata = dma_read_code[DataW-1:0];
+  assign dtcm_dma_rerr = dma_rvalid_reg & dma_read_uncorr;
   assign dtcm_dma_wdone = dma_wdone_reg;
+  assign dtcm_dma_werr = dma_werr_reg;
 
 endmodule

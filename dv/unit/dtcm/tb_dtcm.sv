@@ -39,16 +39,24 @@ module tb_dtcm;
   logic [WordW-1:0] ld_addr;
   logic ld_gnt;
   logic [31:0] ld_rdata;
+  logic [31:0] ld_rdata_fixed;
+  logic ld_ecc_corr;
+  logic ld_ecc_uncorr;
   logic rl_valid;
   logic rl_primary;
   logic [WordW-1:0] rl_addr;
   logic rl_gnt;
   logic [31:0] rl_rdata;
+  logic [31:0] rl_rdata_fixed;
+  logic rl_ecc_corr;
+  logic rl_ecc_uncorr;
   logic [Ctx-1:0] wr_valid;
   logic [Ctx*WordW-1:0] wr_addr;
   logic [Ctx*32-1:0] wr_data;
   logic [Ctx*4-1:0] wr_strb;
+  logic [Ctx*7-1:0] wr_check;
   logic [Ctx-1:0] wr_done;
+  logic [Ctx-1:0] wr_drop;
   logic dma_req;
   logic dma_gnt;
   logic dma_we;
@@ -57,7 +65,18 @@ module tb_dtcm;
   logic [3:0] dma_wstrb;
   logic dma_rvalid;
   logic [31:0] dma_rdata;
+  logic dma_rerr;
   logic dma_wdone;
+  logic dma_werr;
+  logic ecc_en = 1'b1;
+  logic inject_arm = 1'b0;
+  logic inject_double = 1'b0;
+  logic inject_done;
+  logic walk_start = 1'b0;
+  logic walk_busy;
+  logic [2:0] ecc_corr_count;
+  logic ecc_uncorr;
+  logic [WordW-1:0] ecc_addr;
   logic dma_bank_write;
   logic [WordW-3:0] dma_bank_index;
 
@@ -71,16 +90,24 @@ module tb_dtcm;
       .ld_addr        (ld_addr),
       .ld_gnt         (ld_gnt),
       .ld_rdata       (ld_rdata),
+      .ld_rdata_fixed (ld_rdata_fixed),
+      .ld_ecc_corr    (ld_ecc_corr),
+      .ld_ecc_uncorr  (ld_ecc_uncorr),
       .rl_valid       (rl_valid),
       .rl_primary     (rl_primary),
       .rl_addr        (rl_addr),
       .rl_gnt         (rl_gnt),
       .rl_rdata       (rl_rdata),
+      .rl_rdata_fixed (rl_rdata_fixed),
+      .rl_ecc_corr    (rl_ecc_corr),
+      .rl_ecc_uncorr  (rl_ecc_uncorr),
       .wr_valid       (wr_valid),
       .wr_addr        (wr_addr),
       .wr_data        (wr_data),
       .wr_strb        (wr_strb),
+      .wr_check       (wr_check),
       .wr_done        (wr_done),
+      .wr_drop        (wr_drop),
       .dtcm_dma_req   (dma_req),
       .dtcm_dma_gnt   (dma_gnt),
       .dtcm_dma_we    (dma_we),
@@ -89,9 +116,20 @@ module tb_dtcm;
       .dtcm_dma_wstrb (dma_wstrb),
       .dtcm_dma_rvalid(dma_rvalid),
       .dtcm_dma_rdata (dma_rdata),
+      .dtcm_dma_rerr  (dma_rerr),
       .dtcm_dma_wdone (dma_wdone),
+      .dtcm_dma_werr  (dma_werr),
       .dma_bank_write (dma_bank_write),
-      .dma_bank_index (dma_bank_index)
+      .dma_bank_index (dma_bank_index),
+      .ecc_en         (ecc_en),
+      .inject_arm     (inject_arm),
+      .inject_double  (inject_double),
+      .inject_done    (inject_done),
+      .walk_start     (walk_start),
+      .walk_busy      (walk_busy),
+      .ecc_corr_count (ecc_corr_count),
+      .ecc_uncorr     (ecc_uncorr),
+      .ecc_addr       (ecc_addr)
   );
 
   // behavioural memory, written in the cycle a write is performed
@@ -135,15 +173,57 @@ module tb_dtcm;
     return a[1:0];
   endfunction
 
-  function automatic logic [31:0] ram_word(logic [WordW-1:0] a);
-    logic [WordW-3:0] index = a[WordW-1:2];
-    case (a[1:0])
-      2'd0: return u_dut.g_bank[0].u_ram.mem[index][31:0];
-      2'd1: return u_dut.g_bank[1].u_ram.mem[index][31:0];
-      2'd2: return u_dut.g_bank[2].u_ram.mem[index][31:0];
-      default: return u_dut.g_bank[3].u_ram.mem[index][31:0];
+  // backdoor: bank w[1:0], tile w[14:13], row w[12:2]
+  function automatic logic [38:0] ram_code(logic [WordW-1:0] a);
+    logic [10:0] row = a[12:2];
+    case ({a[1:0], a[14:13]})
+      4'd0: return u_dut.g_bank[0].g_tile[0].u_ram.mem[row];
+      4'd1: return u_dut.g_bank[0].g_tile[1].u_ram.mem[row];
+      4'd2: return u_dut.g_bank[0].g_tile[2].u_ram.mem[row];
+      4'd3: return u_dut.g_bank[0].g_tile[3].u_ram.mem[row];
+      4'd4: return u_dut.g_bank[1].g_tile[0].u_ram.mem[row];
+      4'd5: return u_dut.g_bank[1].g_tile[1].u_ram.mem[row];
+      4'd6: return u_dut.g_bank[1].g_tile[2].u_ram.mem[row];
+      4'd7: return u_dut.g_bank[1].g_tile[3].u_ram.mem[row];
+      4'd8: return u_dut.g_bank[2].g_tile[0].u_ram.mem[row];
+      4'd9: return u_dut.g_bank[2].g_tile[1].u_ram.mem[row];
+      4'd10: return u_dut.g_bank[2].g_tile[2].u_ram.mem[row];
+      4'd11: return u_dut.g_bank[2].g_tile[3].u_ram.mem[row];
+      4'd12: return u_dut.g_bank[3].g_tile[0].u_ram.mem[row];
+      4'd13: return u_dut.g_bank[3].g_tile[1].u_ram.mem[row];
+      4'd14: return u_dut.g_bank[3].g_tile[2].u_ram.mem[row];
+      default: return u_dut.g_bank[3].g_tile[3].u_ram.mem[row];
     endcase
   endfunction
+
+  function automatic logic [31:0] ram_word(logic [WordW-1:0] a);
+    logic [38:0] code = ram_code(a);
+    return code[31:0];
+  endfunction
+
+  // hsiao (39,32): data bit i has the i-th smallest 7-bit column of weight 3
+  function automatic logic [6:0] column(int unsigned i);
+    int unsigned n = 0;
+    for (int v = 0; v < 128; v++) begin
+      if ($countones(v) == 3) begin
+        if (n == i) return 7'(v);
+        n++;
+      end
+    end
+    return 7'd0;
+  endfunction
+
+  logic [6:0] columns[32];
+  initial for (int i = 0; i < 32; i++) columns[i] = column(i);
+
+  function automatic logic [6:0] check_of(logic [31:0] data);
+    logic [6:0] r = '0;
+    for (int i = 0; i < 32; i++) if (data[i]) r ^= columns[i];
+    return r;
+  endfunction
+
+  always_comb
+    for (int c = 0; c < Ctx; c++) wr_check[c*7+:7] = check_of(wr_data[c*32+:32]);
 
   // dma accesses accepted and not yet answered, oldest first
   typedef struct {
