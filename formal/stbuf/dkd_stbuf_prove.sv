@@ -40,6 +40,7 @@ module dkd_stbuf_prove (
   reg [3:0] tag_reg;
   wire [31:0] push_addr = word_addr(push_word);
   wire [31:0] push_data = {28'd0, tag_reg};
+  wire [6:0] push_check = {3'd0, ~tag_reg};
   wire [31:2] fwd_addr = word_addr(fwd_word) >> 2;
   wire [31:2] wait_addr = word_addr(wait_word) >> 2;
 
@@ -49,6 +50,7 @@ module dkd_stbuf_prove (
   wire [31:0] head_data;
   wire [3:0] head_strb;
   wire [1:0] head_size;
+  wire [6:0] head_check;
   wire fwd_hit;
   wire fwd_full;
   wire [31:0] fwd_data;
@@ -68,6 +70,7 @@ module dkd_stbuf_prove (
       .push_data    (push_data),
       .push_strb    (push_strb),
       .push_size    (push_size),
+      .push_check   (push_check),
       .cm_valid     (cm_valid),
       .cm_seq       (cm_seq),
       .fl_kill_all  (fl_kill_all),
@@ -80,6 +83,7 @@ module dkd_stbuf_prove (
       .head_data    (head_data),
       .head_strb    (head_strb),
       .head_size    (head_size),
+      .head_check   (head_check),
       .fwd_addr     (fwd_addr),
       .fwd_strb     (fwd_strb),
       .fwd_hit      (fwd_hit),
@@ -248,7 +252,7 @@ module dkd_stbuf_prove (
 
   // only the bits that vary are compared
   wire head_ok = {head_addr[31], head_addr[3:2]} == ref_word[0] && head_data[3:0] == ref_tag[0] &&
-      head_strb == ref_strb[0] && head_region == ref_region[0];
+      head_check[3:0] == ~ref_tag[0] && head_strb == ref_strb[0] && head_region == ref_region[0];
 
   always @(*) begin
     if (!init_reg && rst_n) begin

@@ -1,4 +1,4 @@
-# prove: drain order and content, forwarding from the youngest match, and no
+# prove: drain order and content (check bits included), forwarding from the youngest match, and no
 # entry lost or made up, against a reference buffer, unbounded. reach: a
 # committed entry drains after a kill, and the youngest of several matches
 # forwards, within 16 cycles.

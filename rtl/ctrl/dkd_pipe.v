@@ -68,6 +68,7 @@ module dkd_pipe (
     input  wire [   `DKD_NCTX*`DKD_XLEN-1:0] ls_wb_tval,
     input  wire [             `DKD_NCTX-1:0] ls_wb_irrevocable,
     output wire [             `DKD_NCTX-1:0] ls_wb_go,
+    input  wire                              ls_wb_retry,
     output wire [             `DKD_NCTX-1:0] cm_valid,
     output wire [  `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
 
@@ -791,6 +792,7 @@ module dkd_pipe (
       .ls_wb_tval(ls_wb_tval),
       .ls_wb_irrevocable(ls_wb_irrevocable),
       .ls_wb_go(ls_wb_go),
+      .ls_wb_retry(ls_wb_retry),
       .cm_valid(cm_valid),
       .cm_seq(cm_seq),
       .res_valid(res_valid),

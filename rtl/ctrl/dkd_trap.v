@@ -58,6 +58,7 @@ module dkd_trap (
     input  wire [   `DKD_NCTX*`DKD_XLEN-1:0] ls_wb_tval,
     input  wire [             `DKD_NCTX-1:0] ls_wb_irrevocable,
     output wire [             `DKD_NCTX-1:0] ls_wb_go,
+    input  wire                              ls_wb_retry,
     output wire [             `DKD_NCTX-1:0] cm_valid,
     output wire [  `DKD_NCTX*`DKD_SEQ_W-1:0] cm_seq,
 
@@ -306,6 +307,7 @@ module dkd_trap (
           .ls_wb_tval(ls_wb_tval[ctx*XLen+:XLen]),
           .ls_wb_irrevocable(ls_wb_irrevocable[ctx]),
           .ls_wb_go(ls_wb_go[ctx]),
+          .ls_wb_retry(ls_wb_retry),
           .cm_valid(cm_valid[ctx]),
           .cm_seq(cm_seq[ctx*SeqW+:SeqW]),
           .res_valid(res_valid[ctx]),

@@ -37,6 +37,7 @@ module dkd_trap_commit #(
     input wire                  ls_wb_done,
     input wire [ `DKD_XLEN-1:0] ls_wb_rdata,
     input wire                  ls_wb_fault,
+    input wire                  ls_wb_retry,
     input wire                  thr_done,
     input wire [`DKD_TID_W-1:0] thr_result,
 
@@ -169,7 +170,7 @@ module dkd_trap_commit #(
         pkt_pc   = pkt_pc | wb_pc[src*XLen+:XLen];
         pkt_npos = pkt_npos | wb_npos[src*NposW+:NposW];
         pkt_last = pkt_last | wb_last[src];
-        if (wb_rd_we[src]) begin
+        if (wb_rd_we[src] && !((src == LsPort) && ls_wb_retry)) begin
           for (pos = 0; pos < NSlot; pos = pos + 1) begin
             if (wb_pos[src*PosW+:PosW] == pos[PosW-1:0]) begin
               port_wb_we[pos] = 1'b1;
@@ -196,7 +197,8 @@ module dkd_trap_commit #(
 
   assign exc_wb = s3_hit && wb_exc;
   assign exc_wait = wait_reg && ls_wb_fault;
-  assign wait_new = s3_hit && wb_wait && !wb_exc;
+  // a d-tcm load whose first read needs correction, or faults, waits as well
+  assign wait_new = s3_hit && (wb_wait || ls_wb_retry) && !wb_exc;
   assign complete = (wb_any || done_now || thr_fin) && last_seen && !wait_after && !thr_after
       && !exc_wb && !exc_wait;
 

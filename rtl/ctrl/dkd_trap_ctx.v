@@ -60,6 +60,7 @@ module dkd_trap_ctx #(
     input  wire [   `DKD_XLEN-1:0] ls_wb_tval,
     input  wire                    ls_wb_irrevocable,
     output wire                    ls_wb_go,
+    input  wire                    ls_wb_retry,
     output wire                    cm_valid,
     output wire [  `DKD_SEQ_W-1:0] cm_seq,
 
@@ -309,6 +310,7 @@ module dkd_trap_ctx #(
       .ls_wb_done(ls_wb_done),
       .ls_wb_rdata(ls_wb_rdata),
       .ls_wb_fault(ls_wb_fault),
+      .ls_wb_retry(ls_wb_retry),
       .thr_done(thr_done),
       .thr_result(thr_result),
       .kill_ctx(kill_ctx),

@@ -46,6 +46,7 @@ module dkd_lsu (
     output wire [          `DKD_NCTX*32-1:0] ls_wb_tval,
     output wire [             `DKD_NCTX-1:0] ls_wb_irrevocable,
     input  wire [             `DKD_NCTX-1:0] ls_wb_go,
+    output wire                              ls_wb_retry,
 
     // commit and flush
     input wire [           `DKD_NCTX-1:0] cm_valid,
@@ -105,6 +106,19 @@ module dkd_lsu (
     output wire                    dtcm_dma_rvalid,
     output wire [            31:0] dtcm_dma_rdata,
     output wire                    dtcm_dma_wdone,
+    output wire                    dtcm_dma_rerr,
+    output wire                    dtcm_dma_werr,
+
+    // d-tcm error checking control and report
+    input  wire                    dtcm_ecc_en,
+    input  wire                    dtcm_inject_arm,
+    input  wire                    dtcm_inject_double,
+    output wire                    dtcm_inject_done,
+    input  wire                    dtcm_walk_start,
+    output wire                    dtcm_walk_busy,
+    output wire [             2:0] dtcm_ecc_corr_count,
+    output wire                    dtcm_ecc_uncorr,
+    output wire [`DKD_DTCM_AW-1:2] dtcm_ecc_addr,
 
     // d-cache refills and write-backs
     output wire         dc_rd_valid,
@@ -140,6 +154,7 @@ module dkd_lsu (
   localparam integer WordW = TcmAw - 2;
   localparam integer GranW = 28;
   localparam integer RqW = `DKD_DC_RQ_W;
+  localparam integer CheckW = `DKD_ECC_D_CHECK_W;
 
   // region codes, bit 1 marks the device-like regions
   localparam [1:0] RegionTcm = 2'b00;
@@ -154,6 +169,7 @@ module dkd_lsu (
   localparam [31:0] DevBase = `DKD_DEV_BASE;
 
   `include "dkd_ctx_pick.vh"
+  `include "dkd_seq.vh"
 
   // every region is at least 64 KB, so the upper half decides
   function automatic [1:0] region_of;
@@ -179,6 +195,8 @@ module dkd_lsu (
   wire ld_valid;
   wire ld_gnt;
   wire [31:0] ld_rdata;
+  wire ld_ecc_corr;
+  wire ld_ecc_uncorr;
   wire lk_valid;
   wire lk_gnt;
   wire lk_hit;
@@ -205,6 +223,13 @@ module dkd_lsu (
   wire [RqW-1:0] ex2_cache_kind;
   wire ex2_lr_set;
   wire ex2_lr_tcm;
+  wire wb_retry;
+  wire wb_retry_uncorr;
+  wire [CtxW-1:0] wb_ctx;
+  wire [SeqW-1:0] wb_seq;
+  wire [`DKD_OP_W-1:0] wb_op;
+  wire [31:0] wb_addr;
+  wire [3:0] wb_strb;
 
   dkd_lsu_ex u_ex (
       .clk            (clk),
@@ -234,6 +259,8 @@ module dkd_lsu (
       .ld_valid       (ld_valid),
       .ld_gnt         (ld_gnt),
       .ld_rdata       (ld_rdata),
+      .ld_ecc_corr    (ld_ecc_corr),
+      .ld_ecc_uncorr  (ld_ecc_uncorr),
       .lk_valid       (lk_valid),
       .lk_gnt         (lk_gnt),
       .lk_hit         (lk_hit),
@@ -266,8 +293,32 @@ module dkd_lsu (
       .ex2_cache_wait (ex2_cache_wait),
       .ex2_cache_kind (ex2_cache_kind),
       .ex2_lr_set     (ex2_lr_set),
-      .ex2_lr_tcm     (ex2_lr_tcm)
+      .ex2_lr_tcm     (ex2_lr_tcm),
+      .wb_retry       (wb_retry),
+      .wb_retry_uncorr(wb_retry_uncorr),
+      .wb_ctx         (wb_ctx),
+      .wb_seq         (wb_seq),
+      .wb_op          (wb_op),
+      .wb_addr        (wb_addr),
+      .wb_strb        (wb_strb)
   );
+
+  // check bits of a whole-word store or sc.w, kept with the entry so that no
+  // encoder sits between the drain registers and the d-tcm macros
+  wire [CheckW-1:0] ex2_check;
+
+  dkd_ecc39_enc u_ex2_enc (
+      .data (ex2_lanes),
+      .check(ex2_check)
+  );
+
+  // a load retried from wb takes the wait record of its context
+  wire wb_kill = fl_kill_all[wb_ctx] | (fl_kill_young[wb_ctx] & younger(
+      wb_seq, fl_seq[wb_ctx*SeqW+:SeqW]
+  ));
+  wire wb_start = wb_retry & ~wb_kill;
+
+  assign ls_wb_retry = wb_retry;
 
   // per context store buffer and waiting operation
   wire [Ctx-1:0] head_valid;
@@ -276,6 +327,7 @@ module dkd_lsu (
   wire [Ctx*32-1:0] head_data;
   wire [Ctx*4-1:0] head_strb;
   wire [Ctx*2-1:0] head_size;
+  wire [Ctx*CheckW-1:0] head_check;
   wire [Ctx-1:0] sb_pop;
   wire [Ctx-1:0] sb_overlap;
   wire [Ctx-1:0] sb_cm_any;
@@ -286,6 +338,7 @@ module dkd_lsu (
   wire [Ctx*32-1:0] wait_addr;
   wire [Ctx*4-1:0] wait_strb;
   wire [Ctx*32-1:0] wait_wdata;
+  wire [Ctx*CheckW-1:0] wait_check;
   wire [Ctx-1:0] wait_rl_req;
   wire [Ctx-1:0] wait_io_req;
   wire [Ctx-1:0] wait_sc_req;
@@ -297,12 +350,18 @@ module dkd_lsu (
   wire [Ctx-1:0] rl_pick;
   wire rl_gnt;
   wire [31:0] rl_rdata;
+  wire [31:0] rl_rdata_fixed;
+  wire rl_ecc_corr;
+  wire rl_ecc_uncorr;
   wire [Ctx-1:0] io_pick;
   wire [Ctx-1:0] io_accept;
   wire [Ctx-1:0] io_resp;
   wire [Ctx*32-1:0] io_rdata;
   wire [Ctx-1:0] io_err;
   wire [Ctx-1:0] wr_done;
+  wire [Ctx-1:0] wr_drop;
+  wire [Ctx-1:0] stbuf_empty;
+  reg [Ctx-1:0] drop_pend_reg;
   wire [Ctx-1:0] resv_ok;
   wire [Ctx-1:0] io_pop;
 
@@ -331,6 +390,7 @@ module dkd_lsu (
           .push_data    (ex2_lanes),
           .push_strb    (ex2_strb),
           .push_size    (ex2_size),
+          .push_check   (ex2_check),
           .cm_valid     (cm_valid[c]),
           .cm_seq       (cm_seq[c*SeqW+:SeqW]),
           .fl_kill_all  (fl_kill_all[c]),
@@ -343,6 +403,7 @@ module dkd_lsu (
           .head_data    (head_data[c*32+:32]),
           .head_strb    (head_strb[c*4+:4]),
           .head_size    (head_size[c*2+:2]),
+          .head_check   (head_check[c*CheckW+:CheckW]),
           .fwd_addr     (ex2_addr[31:2]),
           .fwd_strb     (ex2_strb),
           .fwd_hit      (fwd_hit[c]),
@@ -352,63 +413,73 @@ module dkd_lsu (
           .wait_strb    (wait_strb[c*4+:4]),
           .wait_overlap (sb_overlap[c]),
           .free_cnt     (stbuf_free[c*3+:3]),
-          .empty        (sb_empty[c]),
+          .empty        (stbuf_empty[c]),
           .cm_any       (sb_cm_any[c]),
           .cm_io        (sb_cm_io[c])
       );
 
+      // the load at wb belongs to the oldest packet of its context, so a
+      // younger operation of the context in ex2 is flushed in the same cycle
+      wire wb_here = wb_start && (wb_ctx == c);
+
       dkd_lsu_wait u_wait (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .start        (ex2_start && (ex2_ctx == c)),
-          .start_load   (ex2_load_wait),
-          .start_io     (ex2_io_wait),
-          .start_sc     (ex2_sc_wait),
-          .start_fence  (ex2_fence_wait),
-          .start_cache  (ex2_cache_wait),
-          .start_kind   (ex2_cache_kind),
-          .start_seq    (ex2_seq),
-          .start_op     (ex2_op),
-          .start_addr   (ex2_addr),
-          .start_strb   (ex2_strb),
-          .start_wdata  (ex2_lanes),
-          .fl_kill_all  (fl_kill_all[c]),
-          .fl_kill_young(fl_kill_young[c]),
-          .fl_seq       (fl_seq[c*SeqW+:SeqW]),
-          .go           (ls_wb_go[c]),
-          .sb_cm_any    (sb_cm_any[c]),
-          .sb_cm_io     (sb_cm_io[c]),
-          .sb_overlap   (sb_overlap[c]),
-          .dev_idle     (dev_wr_idle[c]),
-          .wb_idle      (~dc_wb_busy[c]),
-          .resv_ok      (resv_ok[c]),
-          .rl_req       (wait_rl_req[c]),
-          .rl_gnt       (rl_gnt && rl_pick[c]),
-          .rl_rdata     (rl_rdata),
-          .io_req       (wait_io_req[c]),
-          .io_pick      (io_pick[c]),
-          .io_accept    (io_accept[c]),
-          .io_resp      (io_resp[c]),
-          .io_rdata     (io_rdata[c*32+:32]),
-          .io_err       (io_err[c]),
-          .sc_req       (wait_sc_req[c]),
-          .sc_done      (wr_done[c] && wait_sc_req[c]),
-          .dc_req       (rq_valid[c]),
-          .dc_kind      (rq_kind[c*RqW+:RqW]),
-          .dc_done      (rq_done[c]),
-          .dc_rdata     (rq_rdata[c*32+:32]),
-          .dc_fault     (rq_fault[c]),
-          .op           (wait_op[c*`DKD_OP_W+:`DKD_OP_W]),
-          .addr         (wait_addr[c*32+:32]),
-          .strb         (wait_strb[c*4+:4]),
-          .wdata        (wait_wdata[c*32+:32]),
-          .resv_set     (wait_resv_set[c]),
-          .resv_clear   (wait_resv_clear[c]),
-          .seq          (wait_seq[c*SeqW+:SeqW]),
-          .done         (ls_wb_done[c]),
-          .rdata        (ls_wb_rdata[c*32+:32]),
-          .fault        (wait_fault[c]),
-          .irrevocable  (ls_wb_irrevocable[c])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .start         (wb_here || (ex2_start && (ex2_ctx == c))),
+          .start_load    (wb_here ? ~wb_retry_uncorr : ex2_load_wait),
+          .start_io      (ex2_io_wait && !wb_here),
+          .start_sc      (ex2_sc_wait && !wb_here),
+          .start_fence   (ex2_fence_wait && !wb_here),
+          .start_cache   (ex2_cache_wait && !wb_here),
+          .start_uncorr  (wb_here && wb_retry_uncorr),
+          .start_kind    (ex2_cache_kind),
+          .start_seq     (wb_here ? wb_seq : ex2_seq),
+          .start_op      (wb_here ? wb_op : ex2_op),
+          .start_addr    (wb_here ? wb_addr : ex2_addr),
+          .start_strb    (wb_here ? wb_strb : ex2_strb),
+          .start_wdata   (ex2_lanes),
+          .start_check   (ex2_check),
+          .fl_kill_all   (fl_kill_all[c]),
+          .fl_kill_young (fl_kill_young[c]),
+          .fl_seq        (fl_seq[c*SeqW+:SeqW]),
+          .go            (ls_wb_go[c]),
+          .sb_cm_any     (sb_cm_any[c]),
+          .sb_cm_io      (sb_cm_io[c]),
+          .sb_overlap    (sb_overlap[c]),
+          .dev_idle      (dev_wr_idle[c]),
+          .wb_idle       (~dc_wb_busy[c] & ~drop_pend_reg[c]),
+          .resv_ok       (resv_ok[c]),
+          .rl_req        (wait_rl_req[c]),
+          .rl_gnt        (rl_gnt && rl_pick[c]),
+          .rl_rdata      (rl_rdata),
+          .rl_rdata_fixed(rl_rdata_fixed),
+          .rl_ecc_corr   (rl_ecc_corr),
+          .rl_ecc_uncorr (rl_ecc_uncorr),
+          .io_req        (wait_io_req[c]),
+          .io_pick       (io_pick[c]),
+          .io_accept     (io_accept[c]),
+          .io_resp       (io_resp[c]),
+          .io_rdata      (io_rdata[c*32+:32]),
+          .io_err        (io_err[c]),
+          .sc_req        (wait_sc_req[c]),
+          .sc_done       (wr_done[c] && wait_sc_req[c]),
+          .dc_req        (rq_valid[c]),
+          .dc_kind       (rq_kind[c*RqW+:RqW]),
+          .dc_done       (rq_done[c]),
+          .dc_rdata      (rq_rdata[c*32+:32]),
+          .dc_fault      (rq_fault[c]),
+          .op            (wait_op[c*`DKD_OP_W+:`DKD_OP_W]),
+          .addr          (wait_addr[c*32+:32]),
+          .strb          (wait_strb[c*4+:4]),
+          .wdata         (wait_wdata[c*32+:32]),
+          .check         (wait_check[c*CheckW+:CheckW]),
+          .resv_set      (wait_resv_set[c]),
+          .resv_clear    (wait_resv_clear[c]),
+          .seq           (wait_seq[c*SeqW+:SeqW]),
+          .done          (ls_wb_done[c]),
+          .rdata         (ls_wb_rdata[c*32+:32]),
+          .fault         (wait_fault[c]),
+          .irrevocable   (ls_wb_irrevocable[c])
       );
 
       // the store in ex2 takes its entry at the end of this cycle, and issue
@@ -417,17 +488,21 @@ module dkd_lsu (
       wire [2:0] free_here = stbuf_free[c*3+:3];
       assign sb_free_cnt[c*3+:3] = (ex2_store_here && (free_here != 3'd0)) ? free_here - 3'd1 : free_here;
 
+      assign sb_empty[c] = stbuf_empty[c] & ~drop_pend_reg[c];
+
       assign ls_wb_fault[c] = wait_fault[c];
       assign ls_wb_cause[c*CauseW+:CauseW] = wait_fault[c] ? `DKD_EXC_LOAD_FAULT : {CauseW{1'b0}};
       assign ls_wb_tval[c*32+:32] = wait_fault[c] ? wait_addr[c*32+:32] : 32'd0;
     end
   endgenerate
 
-  // d-tcm drain ports, sc borrows its own context's port
+  // d-tcm drain ports, sc borrows its own context's port. A context's drain
+  // waits while its last dropped store is not yet reported.
   reg [Ctx-1:0] wr_valid;
   reg [Ctx*WordW-1:0] wr_addr;
   reg [Ctx*32-1:0] wr_data;
   reg [Ctx*4-1:0] wr_strb;
+  reg [Ctx*CheckW-1:0] wr_check;
   integer i;
 
   always @* begin
@@ -437,17 +512,22 @@ module dkd_lsu (
         wr_addr[i*WordW+:WordW] = wait_addr[i*32+2+:WordW];
         wr_data[i*32+:32] = wait_wdata[i*32+:32];
         wr_strb[i*4+:4] = FullStrb;
+        wr_check[i*CheckW+:CheckW] = wait_check[i*CheckW+:CheckW];
       end else begin
-        wr_valid[i] = head_valid[i] & (head_region[i*2+:2] == RegionTcm);
+        wr_valid[i] = head_valid[i] & (head_region[i*2+:2] == RegionTcm) & ~drop_pend_reg[i];
         wr_addr[i*WordW+:WordW] = head_addr[i*32+2+:WordW];
         wr_data[i*32+:32] = head_data[i*32+:32];
         wr_strb[i*4+:4] = head_strb[i*4+:4];
+        wr_check[i*CheckW+:CheckW] = head_check[i*CheckW+:CheckW];
       end
     end
   end
 
+  // a dropped drain wrote nothing and clears no reservation
+  wire [ Ctx-1:0] wr_written = wr_done & ~wr_drop;
+
   // retry port, one waiting load per cycle
-  reg [CtxW-1:0] rl_ptr_reg;
+  reg  [CtxW-1:0] rl_ptr_reg;
   assign rl_pick = pick(wait_rl_req, primary_mask, rl_ptr_reg);
   wire [CtxW-1:0] rl_ctx = encode(rl_pick);
   wire rl_valid = |wait_rl_req;
@@ -464,6 +544,8 @@ module dkd_lsu (
   wire             dma_bank_write;
   wire [TcmAw-1:4] dma_bank_index;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // the first try uses the raw word, a correction comes from the retry
   dkd_dtcm u_dtcm (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -474,16 +556,24 @@ module dkd_lsu (
       .ld_addr        (ex1_word_addr[TcmAw-1:2]),
       .ld_gnt         (ld_gnt),
       .ld_rdata       (ld_rdata),
+      .ld_rdata_fixed (),
+      .ld_ecc_corr    (ld_ecc_corr),
+      .ld_ecc_uncorr  (ld_ecc_uncorr),
       .rl_valid       (rl_valid),
       .rl_primary     (rl_primary),
       .rl_addr        (wait_addr[rl_ctx*32+2+:WordW]),
       .rl_gnt         (rl_gnt),
       .rl_rdata       (rl_rdata),
+      .rl_rdata_fixed (rl_rdata_fixed),
+      .rl_ecc_corr    (rl_ecc_corr),
+      .rl_ecc_uncorr  (rl_ecc_uncorr),
       .wr_valid       (wr_valid),
       .wr_addr        (wr_addr),
       .wr_data        (wr_data),
       .wr_strb        (wr_strb),
+      .wr_check       (wr_check),
       .wr_done        (wr_done),
+      .wr_drop        (wr_drop),
       .dtcm_dma_req   (dtcm_dma_req),
       .dtcm_dma_gnt   (dtcm_dma_gnt),
       .dtcm_dma_we    (dtcm_dma_we),
@@ -493,9 +583,21 @@ module dkd_lsu (
       .dtcm_dma_rvalid(dtcm_dma_rvalid),
       .dtcm_dma_rdata (dtcm_dma_rdata),
       .dtcm_dma_wdone (dtcm_dma_wdone),
+      .dtcm_dma_rerr  (dtcm_dma_rerr),
+      .dtcm_dma_werr  (dtcm_dma_werr),
       .dma_bank_write (dma_bank_write),
-      .dma_bank_index (dma_bank_index)
+      .dma_bank_index (dma_bank_index),
+      .ecc_en         (dtcm_ecc_en),
+      .inject_arm     (dtcm_inject_arm),
+      .inject_double  (dtcm_inject_double),
+      .inject_done    (dtcm_inject_done),
+      .walk_start     (dtcm_walk_start),
+      .walk_busy      (dtcm_walk_busy),
+      .ecc_corr_count (dtcm_ecc_corr_count),
+      .ecc_uncorr     (dtcm_ecc_uncorr),
+      .ecc_addr       (dtcm_ecc_addr)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // reservations
   reg [Ctx*(TcmAw-4)-1:0] wr_index;
@@ -531,7 +633,7 @@ module dkd_lsu (
       .resv_drop    (resv_drop),
       .dma_write    (dma_bank_write),
       .dma_index    (dma_bank_index),
-      .wr_done      (wr_done),
+      .wr_done      (wr_written),
       .wr_index     (wr_index),
       .cw_valid     (cw_valid),
       .cw_ctx       (cw_ctx),
@@ -603,15 +705,45 @@ module dkd_lsu (
       .dc_wb_resp_err  (dc_wb_resp_err)
   );
 
-  // bus write errors, a d-cache error waits while a device error is reported
+  // d-tcm drains dropped on an uncorrectable read, one report per context
+  // waiting at most, reported like a dropped cacheable store
   wire io_err_set;
   wire [CtxW-1:0] io_err_ctx;
   wire [31:0] io_err_addr;
 
-  assign dc_err_ready = ~io_err_set;
-  assign buserr_set   = io_err_set | dc_err_valid;
-  assign buserr_ctx   = io_err_set ? io_err_ctx : dc_err_ctx;
-  assign buserr_addr  = io_err_set ? io_err_addr : dc_err_addr;
+  reg [Ctx*32-1:0] drop_addr_reg;
+  reg [CtxW-1:0] drop_ptr_reg;
+  wire [Ctx-1:0] drop_pick = round_robin(drop_pend_reg, drop_ptr_reg);
+  wire [CtxW-1:0] drop_ctx = encode(drop_pick);
+  wire drop_valid = |drop_pend_reg;
+  wire [Ctx-1:0] drop_taken = io_err_set ? {Ctx{1'b0}} : drop_pick;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_pend_reg <= {Ctx{1'b0}};
+      drop_ptr_reg  <= {CtxW{1'b0}};
+    end else begin
+      drop_pend_reg <= (drop_pend_reg & ~drop_taken) | (wr_done & wr_drop);
+      if (drop_valid && !io_err_set) begin
+        drop_ptr_reg <= drop_ctx + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < Ctx; i = i + 1) begin
+      if (wr_done[i] && wr_drop[i]) begin
+        drop_addr_reg[i*32+:32] <= head_addr[i*32+:32];
+      end
+    end
+  end
+
+  // bus write errors: device errors first, then dropped d-tcm drains, then the d-cache
+  assign dc_err_ready = ~io_err_set & ~drop_valid;
+  assign buserr_set = io_err_set | drop_valid | dc_err_valid;
+  assign buserr_ctx = io_err_set ? io_err_ctx : drop_valid ? drop_ctx : dc_err_ctx;
+  assign buserr_addr = io_err_set ? io_err_addr :
+      drop_valid ? drop_addr_reg[drop_ctx*32+:32] : dc_err_addr;
 
   // device-like requests
   reg [Ctx-1:0] dev_rd_req;

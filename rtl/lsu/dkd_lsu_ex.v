@@ -36,6 +36,8 @@ module dkd_lsu_ex (
     output wire        ld_valid,
     input  wire        ld_gnt,
     input  wire [31:0] ld_rdata,
+    input  wire        ld_ecc_corr,
+    input  wire        ld_ecc_uncorr,
     output wire        lk_valid,
     input  wire        lk_gnt,
     input  wire        lk_hit,
@@ -74,7 +76,16 @@ module dkd_lsu_ex (
     output wire                    ex2_cache_wait,
     output wire [`DKD_DC_RQ_W-1:0] ex2_cache_kind,
     output wire                    ex2_lr_set,
-    output wire                    ex2_lr_tcm
+    output wire                    ex2_lr_tcm,
+
+    // d-tcm load of wb that read a word with an error and retries
+    output wire                  wb_retry,
+    output wire                  wb_retry_uncorr,
+    output wire [`DKD_CTX_W-1:0] wb_ctx,
+    output wire [`DKD_SEQ_W-1:0] wb_seq,
+    output wire [ `DKD_OP_W-1:0] wb_op,
+    output wire [          31:0] wb_addr,
+    output wire [           3:0] wb_strb
 );
 
   localparam integer Ctx = `DKD_NCTX;
@@ -341,6 +352,42 @@ module dkd_lsu_ex (
   // lr sets its pending reservation here, after its check
   assign ex2_lr_tcm = ex2_tcm_load & ex2_gnt_reg;
   assign ex2_lr_set = ex2_lr & ~ex2_kill & (ex2_lr_tcm | ex2_cache_done);
+
+  // The check flags of the first read come late in EX2, after the decoder, so
+  // they are registered and the load is turned into a wait at WB. A load that
+  // took every byte from the store buffer ignores them.
+  reg wb_retry_reg;
+  reg wb_uncorr_reg;
+  reg [CtxW-1:0] wb_ctx_reg;
+  reg [SeqW-1:0] wb_seq_reg;
+  reg [`DKD_OP_W-1:0] wb_op_reg;
+  reg [31:0] wb_addr_reg;
+  reg [3:0] wb_strb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_retry_reg <= 1'b0;
+    end else begin
+      wb_retry_reg <= ex2_tcm_load & ex2_from_ram & ~ex2_kill & (ld_ecc_corr | ld_ecc_uncorr);
+    end
+  end
+
+  always @(posedge clk) begin
+    wb_uncorr_reg <= ld_ecc_uncorr;
+    wb_ctx_reg <= ex2_ctx_reg;
+    wb_seq_reg <= ex2_seq_reg;
+    wb_op_reg <= ex2_op_reg;
+    wb_addr_reg <= ex2_addr_reg;
+    wb_strb_reg <= ex2_strb_reg;
+  end
+
+  assign wb_retry = wb_retry_reg;
+  assign wb_retry_uncorr = wb_uncorr_reg;
+  assign wb_ctx = wb_ctx_reg;
+  assign wb_seq = wb_seq_reg;
+  assign wb_op = wb_op_reg;
+  assign wb_addr = wb_addr_reg;
+  assign wb_strb = wb_strb_reg;
 
   assign ex2_ctx = ex2_ctx_reg;
   assign ex2_seq = ex2_seq_reg;

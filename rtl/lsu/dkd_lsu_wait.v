@@ -11,12 +11,14 @@ module dkd_lsu_wait (
     input wire                    start_sc,
     input wire                    start_fence,
     input wire                    start_cache,
+    input wire                    start_uncorr,
     input wire [`DKD_DC_RQ_W-1:0] start_kind,
     input wire [  `DKD_SEQ_W-1:0] start_seq,
     input wire [   `DKD_OP_W-1:0] start_op,
     input wire [            31:0] start_addr,
     input wire [             3:0] start_strb,
     input wire [            31:0] start_wdata,
+    input wire [             6:0] start_check,
 
     // flush and go of this context
     input wire                  fl_kill_all,
@@ -36,6 +38,9 @@ module dkd_lsu_wait (
     output wire        rl_req,
     input  wire        rl_gnt,
     input  wire [31:0] rl_rdata,
+    input  wire [31:0] rl_rdata_fixed,
+    input  wire        rl_ecc_corr,
+    input  wire        rl_ecc_uncorr,
 
     // device or system register read
     output wire        io_req,
@@ -61,6 +66,7 @@ module dkd_lsu_wait (
     output wire [          31:0] addr,
     output wire [           3:0] strb,
     output wire [          31:0] wdata,
+    output wire [           6:0] check,
     output wire                  resv_set,
     output wire                  resv_clear,
     output wire [`DKD_SEQ_W-1:0] seq,
@@ -95,6 +101,7 @@ module dkd_lsu_wait (
   reg kind_sc_reg;
   reg kind_fence_reg;
   reg kind_cache_reg;
+  reg kind_uncorr_reg;
   reg [`DKD_DC_RQ_W-1:0] cache_kind_reg;
   reg sticky_reg;
   reg sticky_next;
@@ -103,6 +110,7 @@ module dkd_lsu_wait (
   reg [31:0] addr_reg;
   reg [3:0] strb_reg;
   reg [31:0] wdata_reg;
+  reg [6:0] check_reg;
   reg [31:0] rdata_reg;
   reg [31:0] rdata_next;
   reg fault_reg;
@@ -116,11 +124,12 @@ module dkd_lsu_wait (
   wire is_younger = (distance != {SeqW{1'b0}}) && (distance <= SeqWindow);
   wire kill = (state_reg != StIdle) & ~sticky_reg & (fl_kill_all | (fl_kill_young & is_younger));
 
+  wire [31:0] rl_word = rl_ecc_corr ? rl_rdata_fixed : rl_rdata;
   wire [31:0] aligned;
   dkd_lsu_align u_align (
       .op    (op_reg),
       .offset(addr_reg[1:0]),
-      .word  ((state_reg == StData) ? rl_rdata : (state_reg == StCache) ? dc_rdata : io_rdata),
+      .word  ((state_reg == StData) ? rl_word : (state_reg == StCache) ? dc_rdata : io_rdata),
       .data  (aligned)
   );
 
@@ -135,7 +144,11 @@ module dkd_lsu_wait (
         if (kill) begin
           state_next = StIdle;
         end else if (go) begin
-          if (kind_load_reg && !sb_overlap) begin
+          if (kind_uncorr_reg) begin
+            state_next = StDone;
+            rdata_next = 32'd0;
+            fault_next = 1'b1;
+          end else if (kind_load_reg && !sb_overlap) begin
             state_next = StRetry;
           end else if (kind_io_reg && !sb_cm_io && dev_idle) begin
             state_next = StIoReq;
@@ -172,7 +185,8 @@ module dkd_lsu_wait (
           state_next = StIdle;
         end else begin
           state_next = StDone;
-          rdata_next = aligned;
+          rdata_next = rl_ecc_uncorr ? 32'd0 : aligned;
+          fault_next = rl_ecc_uncorr;
         end
       end
       StIoReq: begin
@@ -242,6 +256,7 @@ module dkd_lsu_wait (
       kind_sc_reg <= 1'b0;
       kind_fence_reg <= 1'b0;
       kind_cache_reg <= 1'b0;
+      kind_uncorr_reg <= 1'b0;
     end else begin
       state_reg  <= state_next;
       sticky_reg <= sticky_next;
@@ -252,6 +267,7 @@ module dkd_lsu_wait (
         kind_sc_reg <= start_sc;
         kind_fence_reg <= start_fence;
         kind_cache_reg <= start_cache;
+        kind_uncorr_reg <= start_uncorr;
       end
     end
   end
@@ -263,6 +279,7 @@ module dkd_lsu_wait (
       addr_reg  <= start_addr;
       strb_reg  <= start_strb;
       wdata_reg <= start_wdata;
+      check_reg <= start_check;
       cache_kind_reg <= start_kind;
     end
     rdata_reg <= rdata_next;
@@ -272,6 +289,7 @@ module dkd_lsu_wait (
   assign addr = addr_reg;
   assign strb = strb_reg;
   assign wdata = wdata_reg;
+  assign check = check_reg;
 
   assign rl_req = (state_reg == StRetry);
   // go drops while an interrupt or halt is pending, and the read must not go

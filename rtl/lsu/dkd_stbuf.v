@@ -12,6 +12,7 @@ module dkd_stbuf (
     input wire [          31:0] push_data,
     input wire [           3:0] push_strb,
     input wire [           1:0] push_size,
+    input wire [           6:0] push_check,
 
     // commit and flush of this context
     input wire                  cm_valid,
@@ -28,6 +29,7 @@ module dkd_stbuf (
     output wire [31:0] head_data,
     output wire [ 3:0] head_strb,
     output wire [ 1:0] head_size,
+    output wire [ 6:0] head_check,
 
     // forwarding lookup for the load in ex2
     input  wire [31:2] fwd_addr,
@@ -62,6 +64,7 @@ module dkd_stbuf (
   reg [Depth*32-1:0] data_reg;
   reg [Depth*4-1:0] strb_reg;
   reg [Depth*2-1:0] size_reg;
+  reg [Depth*7-1:0] check_reg;
 
   `include "dkd_seq.vh"
 
@@ -113,6 +116,7 @@ module dkd_stbuf (
   reg [Depth*32-1:0] data_next;
   reg [Depth*4-1:0] strb_next;
   reg [Depth*2-1:0] size_next;
+  reg [Depth*7-1:0] check_next;
   integer above;
 
   always @* begin
@@ -133,6 +137,8 @@ module dkd_stbuf (
           (push_stay[i] ? push_strb : strb_reg[i*4+:4]);
       size_next[i*2+:2] = pop ? (push_shift[i] ? push_size : size_reg[above*2+:2]) :
           (push_stay[i] ? push_size : size_reg[i*2+:2]);
+      check_next[i*7+:7] = pop ? (push_shift[i] ? push_check : check_reg[above*7+:7]) :
+          (push_stay[i] ? push_check : check_reg[i*7+:7]);
     end
   end
 
@@ -153,6 +159,7 @@ module dkd_stbuf (
     data_reg <= data_next;
     strb_reg <= strb_next;
     size_reg <= size_next;
+    check_reg <= check_next;
   end
 
   // head
@@ -162,6 +169,7 @@ module dkd_stbuf (
   assign head_data   = data_reg[31:0];
   assign head_strb   = strb_reg[3:0];
   assign head_size   = size_reg[1:0];
+  assign head_check  = check_reg[6:0];
 
   // memory entries that share bytes with a word
   reg [Depth-1:0] fwd_match;

@@ -12,6 +12,8 @@ rtl/lsu/dkd_lsu_ex.v
 rtl/lsu/dkd_lsu_resv.v
 rtl/lsu/dkd_lsu.v
 rtl/common/dkd_ram_sp.v
+rtl/common/dkd_ecc39_enc.v
+rtl/common/dkd_ecc39_dec.v
 rtl/common/dkd_fifo.v
 dv/assert/dkd_dtcm_chk.sv
 dv/assert/dkd_stbuf_chk.sv

@@ -88,6 +88,18 @@ module tb_lsu;
   logic dma_rvalid;
   logic [31:0] dma_rdata;
   logic dma_wdone;
+  logic dma_rerr;
+  logic dma_werr;
+  logic ls_wb_retry;
+  logic ecc_en = 1'b1;
+  logic inject_arm = 1'b0;
+  logic inject_double = 1'b0;
+  logic inject_done;
+  logic walk_start = 1'b0;
+  logic walk_busy;
+  logic [2:0] ecc_corr_count;
+  logic ecc_uncorr;
+  logic [WordW-1:0] ecc_addr;
   logic buserr_set;
   logic [`DKD_CTX_W-1:0] buserr_ctx;
   logic [31:0] buserr_addr;
@@ -139,6 +151,7 @@ module tb_lsu;
       .ls_wb_tval       (ls_wb_tval),
       .ls_wb_irrevocable(ls_wb_irrevocable),
       .ls_wb_go         (ls_wb_go),
+      .ls_wb_retry      (ls_wb_retry),
       .cm_valid         (cm_valid),
       .cm_seq           (cm_seq),
       .fl_kill_all      (fl_kill_all),
@@ -186,6 +199,17 @@ module tb_lsu;
       .dtcm_dma_rvalid  (dma_rvalid),
       .dtcm_dma_rdata   (dma_rdata),
       .dtcm_dma_wdone   (dma_wdone),
+      .dtcm_dma_rerr    (dma_rerr),
+      .dtcm_dma_werr    (dma_werr),
+      .dtcm_ecc_en      (ecc_en),
+      .dtcm_inject_arm  (inject_arm),
+      .dtcm_inject_double(inject_double),
+      .dtcm_inject_done (inject_done),
+      .dtcm_walk_start  (walk_start),
+      .dtcm_walk_busy   (walk_busy),
+      .dtcm_ecc_corr_count(ecc_corr_count),
+      .dtcm_ecc_uncorr  (ecc_uncorr),
+      .dtcm_ecc_addr    (ecc_addr),
       .dc_rd_valid      (),
       .dc_rd_ready      (1'b0),
       .dc_rd_mshr       (),
