@@ -170,6 +170,8 @@ module tb_axi_slave;
   int n_itcm_access = 0;
   int n_tcm_rerr = 0;
   int n_tcm_werr = 0;
+  int itcm_open_most = 0;
+  int dtcm_open_most = 0;
 
   typedef struct {
     logic        we;
@@ -229,6 +231,8 @@ module tb_axi_slave;
         n_itcm_access++;
       end
 
+      if (itcm_queue.size() + int'(itcm_rvalid_next | itcm_wdone_next) > itcm_open_most)
+        itcm_open_most = itcm_queue.size() + int'(itcm_rvalid_next | itcm_wdone_next);
       itcm_rvalid_next = 1'b0;
       itcm_wdone_next  = 1'b0;
       if (itcm_queue.size() != 0 && itcm_queue[0].bank_cycle <= cycle) begin
@@ -299,6 +303,8 @@ module tb_axi_slave;
         dtcm_queue.push_back(a);
       end
 
+      if (dtcm_queue.size() + int'(dtcm_rvalid_next | dtcm_wdone_next) > dtcm_open_most)
+        dtcm_open_most = dtcm_queue.size() + int'(dtcm_rvalid_next | dtcm_wdone_next);
       dtcm_rvalid_next = 1'b0;
       dtcm_wdone_next  = 1'b0;
       if (dtcm_queue.size() != 0 && dtcm_queue[0].bank_cycle <= cycle) begin
@@ -944,12 +950,17 @@ module tb_axi_slave;
     dtcm_gnt_percent = 60;
     compare_memories();
 
-    // reads of every region back to back, with short and long d-tcm waits
-    for (int round = 0; round < 4; round++) begin
-      dtcm_extra_max = 3 * round;
-      dtcm_gnt_percent = 100 - 20 * round;
+    // reads of every region back to back, with short and long waits in both tcms, the
+    // longest as a walk would make them
+    for (int round = 0; round < 5; round++) begin
+      dtcm_extra_max = (round == 4) ? 40 : 3 * round;
+      itcm_extra_max = (round == 4) ? 40 : 3 - round % 4;
+      dtcm_gnt_percent = (round == 4) ? 100 : 100 - 20 * round;
+      itcm_gnt_percent = (round == 4) ? 100 : 60;
       read_stream(150, ItcmBase + ItcmBytes, DtcmBase, DtcmBase + DtcmBytes);
     end
+    itcm_extra_max = 3;
+    itcm_gnt_percent = 60;
 
     // bursts and debug words at once, debug on the top kilobyte of each tcm
     for (int round = 0; round < 3; round++) begin
@@ -1057,9 +1068,11 @@ module tb_axi_slave;
              n_read_slverr, n_write_slverr, n_itcm_partial, n_debug_err);
     $display("tcm answers with an uncorrectable read %0d, refused writes %0d", n_tcm_rerr,
              n_tcm_werr);
+    $display("most accesses open, i-tcm %0d, d-tcm %0d", itcm_open_most, dtcm_open_most);
     if (n_decerr < 20 || n_narrow < 100 || n_wrap < 50 || n_fixed < 20 || n_partial_strobe < 100
         || n_region_switches < 300 || n_debug_itcm < 100 || n_debug_dtcm < 100
-        || n_read_slverr < 50 || n_write_slverr < 20 || n_itcm_partial < 50 || n_debug_err < 10)
+        || n_read_slverr < 50 || n_write_slverr < 20 || n_itcm_partial < 50 || n_debug_err < 10
+        || itcm_open_most != 4 || dtcm_open_most != 4)
     begin
       $fatal(1, "stimulus did not reach every case");
     end
