@@ -432,9 +432,10 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
        ``pstrb`` as byte enables. The access holds ``pready`` low until the
        word has been read, or written into memory, and ends with ``pslverr``
        for the system-register region, an unmapped address, an AXI error
-       response, or a TCM word or lane pair with an uncorrectable error, which
-       a write then leaves as it is. A write into the I-TCM is a
-       read-modify-write of its lane pair
+       response, or an uncorrectable error found by a read or by the read of
+       a partial write in a TCM. Such a write leaves the word or lane pair as
+       it is. A write with every ``pstrb`` bit set writes a D-TCM word whole,
+       and every write into the I-TCM is a read-modify-write of its lane pair
 
 The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
 WFI and 4 halted. After reset context 0 is running, or halted with ``DBG_PC``
