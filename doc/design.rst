@@ -857,15 +857,19 @@ address channel the device write goes first, and the write-back goes next.
 A queue records the order of the write addresses so that the write data
 follows it, and write responses are matched by ID.
 
-The AXI slave splits each beat into 32-bit words on the DMA ports of the two
-TCMs, and debug words take a port between burst words. A record in the slave
-holds, for each D-TCM access not yet answered, whether it came from debug or
-from a burst, and each D-TCM answer goes to the access at its head. An I-TCM
-read returns in the cycle after its grant, so an I-TCM or DECERR word of a
-read burst starts only once the D-TCM has answered every read of the burst
-before it. A read beat starts only when the four-beat read response queue has
-room for it, counting the beats still in flight. The write response waits for
-the write-done of every D-TCM write of its burst.
+The AXI slave sends each beat to the I-TCM as one lane pair access and to the
+D-TCM as one or two 32-bit word accesses, and debug words take a port between
+burst words. A four-entry record per TCM holds, for each access not yet
+answered, whether it came from debug or from a burst, and each answer goes to
+the access at its head. A port is requested only while its record has room,
+so at most four accesses are open in each TCM whatever its latency. The first
+read of a burst to one TCM starts only once the other TCM has answered every
+burst read, and a DECERR beat only once both have, so the beats return in
+order. A read beat starts only when the four-beat read response queue has
+room for it, counting the beats still in flight. The read error of either
+word of a 64-bit D-TCM beat makes the beat SLVERR. The write response waits
+for the write-done of every write of its burst in both TCMs, and is SLVERR
+when any of them came with a write error.
 
 RAMs
 ----
