@@ -325,6 +325,7 @@ package dkd_model_pkg;
     bit [15:0] w = {offset[15:2], 2'b00};
     if (w <= 16'h0018) return 1;
     if (w == 16'h0100 || (w >= 16'h0108 && w <= 16'h0140)) return 1;
+    if (w >= 16'h0200 && w <= 16'h021C) return 1;
     if (w >= 16'h1000 && w <= 16'h10FC) return 1;
     if (w == 16'h1100 || w == 16'h1104) return 1;
     if (w >= 16'h1110 && w <= 16'h111C) return 1;
@@ -338,6 +339,7 @@ package dkd_model_pkg;
   function automatic bit sys_offset_writable(bit [15:0] offset);
     bit [15:0] w = {offset[15:2], 2'b00};
     if (w == 16'h0004 || w == 16'h0008 || w == 16'h0100) return 1;
+    if (w == 16'h0200 || w == 16'h0204 || (w >= 16'h0210 && w <= 16'h021C)) return 1;
     if (w >= 16'h1000 && w <= 16'h10FC) return 1;
     if (w == 16'h1100 || w == 16'h1104) return 1;
     if (w >= 16'h1110 && w <= 16'h111C) return 1;
@@ -351,6 +353,83 @@ package dkd_model_pkg;
     bit [31:0] r = old;
     for (int b = 0; b < 4; b++) if (strb[b]) r[8*b+:8] = data[8*b+:8];
     return r;
+  endfunction
+
+  // secded codes of both tcms, built from the column rule of the interface document
+  localparam bit [38:0] ECC_D_SINGLE = 39'h1;
+  localparam bit [38:0] ECC_D_DOUBLE = 39'h3;
+  localparam int ECC_WALK_CYCLES = 2048;
+
+  bit [6:0] ecc_d_columns[32];
+  bit [7:0] ecc_i_columns[66];
+  bit ecc_columns_built = 0;
+
+  function automatic void ecc_build_columns();
+    int n;
+    if (ecc_columns_built) return;
+    n = 0;
+    for (int v = 0; v < 128 && n < 32; v++)
+      if ($countones(7'(v)) == 3) begin
+        ecc_d_columns[n] = 7'(v);
+        n++;
+      end
+    n = 0;
+    for (int v = 0; v < 256 && n < 56; v++)
+      if ($countones(8'(v)) == 3) begin
+        ecc_i_columns[n] = 8'(v);
+        n++;
+      end
+    for (int v = 0; v < 256 && n < 66; v++)
+      if ($countones(8'(v)) == 5) begin
+        ecc_i_columns[n] = 8'(v);
+        n++;
+      end
+    ecc_columns_built = 1;
+  endfunction
+
+  function automatic bit [6:0] ecc_d_check(bit [31:0] data);
+    bit [6:0] check = 0;
+    ecc_build_columns();
+    for (int i = 0; i < 32; i++) if (data[i]) check ^= ecc_d_columns[i];
+    return check;
+  endfunction
+
+  function automatic bit [7:0] ecc_i_check(bit [65:0] data);
+    bit [7:0] check = 0;
+    ecc_build_columns();
+    for (int i = 0; i < 66; i++) if (data[i]) check ^= ecc_i_columns[i];
+    return check;
+  endfunction
+
+  function automatic bit [38:0] ecc_d_encode(bit [31:0] data);
+    return {ecc_d_check(data), data};
+  endfunction
+
+  // lane pair codeword: {check, v1, op1, v0, op0}
+  function automatic bit [73:0] ecc_i_encode(bit [31:0] op0, bit [31:0] op1);
+    bit [65:0] data = {op1 != NOP, op1, op0 != NOP, op0};
+    return {ecc_i_check(data), data};
+  endfunction
+
+  // 0 no error, 1 correctable, 2 uncorrectable
+  function automatic int ecc_d_kind(bit [38:0] word);
+    bit [6:0] syndrome = word[38:32] ^ ecc_d_check(word[31:0]);
+    if (syndrome == 0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    for (int i = 0; i < 32; i++) if (syndrome == ecc_d_columns[i]) return 1;
+    return 2;
+  endfunction
+
+  function automatic int ecc_i_kind(bit [73:0] word);
+    bit [7:0] syndrome = word[73:66] ^ ecc_i_check(word[65:0]);
+    if (syndrome == 0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    for (int i = 0; i < 66; i++) if (syndrome == ecc_i_columns[i]) return 1;
+    return 2;
+  endfunction
+
+  function automatic int flip_kind(int ones);
+    return (ones == 0) ? 0 : (ones == 1) ? 1 : 2;
   endfunction
 
   class dkd_iss;
@@ -498,6 +577,29 @@ package dkd_model_pkg;
     longint older_views;
     longint empty_skipped;
 
+    // tcm error checking. A flip mask holds the codeword bits that differ from
+    // the valid codeword of the model's data, by d-tcm word and i-tcm lane pair
+    bit [1:0] ecc_on;
+    bit [1:0] ecc_unknown;
+    bit [3:0] ecc_must;
+    bit [3:0] ecc_may;
+    bit [5:0] ecc_inject;
+    longint ecc_count_base[2];
+    longint ecc_count_min[2];
+    bit ecc_count_open[2];
+    bit ecc_addr_seen[2][bit [31:0]];
+    bit ecc_double_since[2][bit [31:0]];
+    longint ecc_walk_start[2];
+    bit [38:0] d_flip[bit [14:0]];
+    bit [73:0] i_flip[bit [12:0]];
+    bit d_scrub_maybe[bit [14:0]];
+    bit i_scrub_maybe[bit [12:0]];
+    longint d_cleared_at[bit [14:0]];
+    int d_cleared_kind[bit [14:0]];
+    longint ecc_reports;
+    longint ecc_faults;
+    longint ecc_drops;
+
     function new();
       foreach (itcm[i]) begin
         itcm[i] = 32'h0;
@@ -545,6 +647,7 @@ package dkd_model_pkg;
         irqs[c] = 0;
       end
       primary = 0;
+      ecc_reset();
       mpu_reset();
       debug_reset(boot_run);
       foreach (intc_cfg[n]) intc_cfg[n] = 0;
@@ -635,7 +738,7 @@ package dkd_model_pkg;
     endfunction
 
     function bit [31:0] fetch_word(bit [31:0] addr);
-      if (addr < ITCM_BASE + ITCM_SIZE) return itcm[addr[15:2]];
+      if (addr < ITCM_BASE + ITCM_SIZE) return i_seen(addr[15:2]);
       return cached_code.exists(addr[31:2]) ? cached_code[addr[31:2]] : 32'h0;
     endfunction
 
@@ -675,6 +778,7 @@ package dkd_model_pkg;
       if (region_of(addr) == REGION_DTCM) begin
         dtcm[addr[16:2]] = strobe_merge(dtcm[addr[16:2]], lanes, strb);
         dtcm_valid[addr[16:2]] |= strb;
+        d_written(addr[16:2], cycle);
       end else cmem[addr[31:2]] = strobe_merge(cache_word(addr), lanes, strb);
       for (int o = 0; o < NCTX; o++)
         if (o != c && resv_valid[o] && resv_addr[o][31:4] == addr[31:4]) begin
@@ -691,6 +795,14 @@ package dkd_model_pkg;
       if (region_of(e.addr) == REGION_SYS && e.addr[15:10] == 6'b001000 && e.addr[7:0] == 8'h00 && e.strb[0] &&
           e.lanes[0] && halt_request[e.addr[9:8]] && halt_by_store[e.addr[9:8]] && halt_at[e.addr[9:8]] < 0)
         halt_at[e.addr[9:8]] = cycle;
+      if (e.shared && region_of(e.addr) == REGION_DTCM && e.strb != 4'hF && d_partial(e.addr[16:2])) begin
+        // uncorrectable read of a partial drain: the store is dropped and reported
+        ecc_drops++;
+        buserr[c] = 1;
+        buserr_addr = e.addr;
+        buserr_log.push_back({2'(c), e.addr});
+        return "";
+      end
       if (e.shared) shared_store(c, e.addr, e.strb, e.lanes, cycle);
       return "";
     endfunction
@@ -712,6 +824,10 @@ package dkd_model_pkg;
     // every value a load of context c retiring now can have read, newest first
     function void shared_views(int c, bit [29:0] word, ref bit [31:0] views[$]);
       views.delete();
+      if (region_of({word, 2'b00}) == REGION_DTCM && !ecc_on[0] && d_flip.exists(word[14:0])) begin
+        views.push_back(own_view(c, word, d_seen(word[14:0])));
+        if (d_scrub_maybe.exists(word[14:0])) views.push_back(own_view(c, word, shared_word(word)));
+      end
       views.push_back(own_view(c, word, shared_word(word)));
       for (int i = shared_writes.size() - 1; i >= 0 && shared_writes[i].cycle >= now - DRAIN_WINDOW; i--)
         if (shared_writes[i].word == word && shared_writes[i].ctx != c)
@@ -796,6 +912,8 @@ package dkd_model_pkg;
         if (strb[0]) buserr = buserr & ~data[3:0];
       end else if (w == 16'h0100) begin
         if (strb[0]) cnt_enable = data[0];
+      end else if (w >= 16'h0200 && w <= 16'h021C) begin
+        ecc_sys_write(w, data, strb);
       end else if (w >= 16'h1000 && w <= 16'h10FC) begin
         v = strobe_merge(intc_cfg[w[7:2]], data, strb);
         intc_cfg[w[7:2]] = v & INTC_CFG_MASK;
@@ -847,6 +965,7 @@ package dkd_model_pkg;
         16'h0100: return {31'd0, cnt_enable};
         default: ;
       endcase
+      if (w >= 16'h0200 && w <= 16'h021C) return ecc_sys_read(w, free);
       if (w >= 16'h1000 && w <= 16'h10FC) return intc_cfg[w[7:2]];
       if (w >= 16'h1110 && w <= 16'h111C) return {28'd0, thresh[w[3:2]]};
       if (w >= 16'h2000 && w < 16'h2400) return debug_ctx_read(w, free);
@@ -1152,6 +1271,30 @@ package dkd_model_pkg;
     endfunction
 
     // one packet of context c, with the values marked free taken from obs
+    // a d-tcm load or lr.w reads its word and faults on an uncorrectable one unless
+    // its store buffer gives every byte. A word whose error another writer cleared
+    // within the drain window may have been read before the write
+    function bit dtcm_fault(int c, retire_t obs, bit [31:0] addr, bit [3:0] mask);
+      bit [14:0] w = addr[16:2];
+      bit [3:0] own = 0;
+      int kind = d_kind(w);
+      bit recent = d_cleared_at.exists(w) && d_cleared_at[w] >= now - DRAIN_WINDOW && d_cleared_kind[w] != 0;
+      foreach (sb[c][i]) if (sb[c][i].shared && sb[c][i].addr[31:2] == addr[31:2]) own |= sb[c][i].strb;
+      d_read(w, own == 0 && !recent);
+      if (recent && ecc_on[0]) ecc_report(0, d_addr(w), d_cleared_kind[w], 0);
+      if (!ecc_on[0] || (own & mask) == mask) return 0;
+      if (kind == 2) begin
+        ecc_faults++;
+        return 1;
+      end
+      if (recent && d_cleared_kind[w] == 2 && obs.trap && obs.cause == EXC_LOAD_FAULT) begin
+        older_views++;
+        ecc_faults++;
+        return 1;
+      end
+      return 0;
+    endfunction
+
     function retire_t step(int c, retire_t obs, output string err);
       retire_t r;
       bit [31:0] p;
@@ -1202,6 +1345,14 @@ package dkd_model_pkg;
 
       // fetch
       if (!fetch_ok(p)) return trap_entry(c, r, EXC_INSN_FAULT, p);
+      if (p < ITCM_BASE + ITCM_SIZE) begin
+        i_read(p[15:3], 1);
+        i_read(p[15:3] + 1, 1);
+        if (ecc_on[1] && (i_kind(p[15:3]) == 2 || i_kind(p[15:3] + 1) == 2)) begin
+          ecc_faults++;
+          return trap_entry(c, r, EXC_INSN_FAULT, p);
+        end
+      end
       if (!mpu_allows(c, p, MPU_X)) return mpu_fault(c, r, EXC_INSN_FAULT, p);
       for (int k = 0; k < 4; k++) begin
         op[k] = fetch_word(p + 4 * k);
@@ -1324,7 +1475,13 @@ package dkd_model_pkg;
               tval3 = addr;
             end else begin
               case (reg_kind)
-                REGION_DTCM: value[3] = shared_load(c, obs, op3[11:7], addr, f3, err);
+                REGION_DTCM: begin
+                  if (dtcm_fault(c, obs, addr, load_mask(addr[1:0], f3))) begin
+                    trap3 = 1;
+                    cause3 = EXC_LOAD_FAULT;
+                    tval3 = addr;
+                  end else value[3] = shared_load(c, obs, op3[11:7], addr, f3, err);
+                end
                 REGION_SYS: begin
                   if (!sys_offset_mapped(addr[15:0]) || apb_only(addr[15:0])) begin
                     trap3 = 1;
@@ -1334,6 +1491,8 @@ package dkd_model_pkg;
                     word = sys_read(c, addr[15:0], free);
                     value[3] = load_extend(word, addr[1:0], f3);
                     if (free) r.wfree[3] = 1;
+                    if (ecc_offset(addr[15:0]) && f3 == 3'b010 && obs.we[3] && obs.rd[3] == op3[11:7])
+                      err = {err, ecc_read_check(addr[15:0], obs.wdata[3])};
                   end
                 end
                 REGION_CACHE: begin
@@ -1427,7 +1586,8 @@ package dkd_model_pkg;
                 cause3 = EXC_LOAD_MISALIGN;
                 tval3 = addr;
               end else if (!mpu_allows(c, addr, MPU_R) || !reservable(addr) ||
-                           (region_of(addr) == REGION_CACHE && cache_line_err(addr))) begin
+                           (region_of(addr) == REGION_CACHE && cache_line_err(addr)) ||
+                           (region_of(addr) == REGION_DTCM && dtcm_fault(c, obs, addr, 4'hF))) begin
                 trap3 = 1;
                 cause3 = EXC_LOAD_FAULT;
                 tval3 = addr;
@@ -1565,6 +1725,7 @@ package dkd_model_pkg;
     // a packet of four canonical nops is passed over without a retire event
     function bit packet_empty_at(bit [31:0] p);
       if (!fetch_ok(p)) return 0;
+      if (p < ITCM_BASE + ITCM_SIZE && (i_kind(p[15:3]) != 0 || i_kind(p[15:3] + 1) != 0)) return 0;
       for (int k = 0; k < 4; k++) if (fetch_word(p + 4 * k) != NOP) return 0;
       return 1;
     endfunction
@@ -2461,6 +2622,425 @@ package dkd_model_pkg;
       if (kind == REGION_ITCM || kind == REGION_DTCM) return 0;
       if (addr >= DEV_BASE) return dev_resp(addr) != 0;
       return 1;
+    endfunction
+
+
+    // tcm error checking
+
+    function void ecc_reset();
+      ecc_on = 2'b11;
+      ecc_must = 0;
+      ecc_may = 0;
+      ecc_inject = 0;
+      for (int t = 0; t < 2; t++) begin
+        ecc_count_base[t] = 0;
+        ecc_count_min[t] = 0;
+        ecc_count_open[t] = 0;
+        ecc_addr_seen[t].delete();
+        ecc_double_since[t].delete();
+        ecc_walk_start[t] = -1;
+      end
+      ecc_refresh();
+    endfunction
+
+    // the contents of both tcms are valid codewords again, as after the testbench's preload
+    function void ecc_forget();
+      ecc_unknown = 0;
+      d_flip.delete();
+      i_flip.delete();
+      d_scrub_maybe.delete();
+      i_scrub_maybe.delete();
+      d_cleared_at.delete();
+      d_cleared_kind.delete();
+      ecc_refresh();
+    endfunction
+
+    // the kind of error the decoder finds in the codeword as stored
+    function int d_kind(bit [14:0] w);
+      return d_flip.exists(w) ? ecc_d_kind(ecc_d_encode(dtcm[w]) ^ d_flip[w]) : 0;
+    endfunction
+
+    function int i_kind(bit [12:0] q);
+      return i_flip.exists(q) ? ecc_i_kind(ecc_i_encode(itcm[{q, 1'b0}], itcm[{q, 1'b1}]) ^ i_flip[q]) : 0;
+    endfunction
+
+    // a codeword that the testbench found in the ram, whatever it holds, taken as the
+    // model's data with the difference in its check bits
+    function void adopt_dtcm(bit [31:0] addr, bit [38:0] stored);
+      bit [14:0] w = addr[16:2];
+      dtcm[w] = stored[31:0];
+      d_flip[w] = stored ^ ecc_d_encode(stored[31:0]);
+      if (d_flip[w] == 0) d_flip.delete(w);
+      ecc_refresh();
+    endfunction
+
+    function void adopt_itcm(bit [31:0] addr, bit [73:0] stored);
+      bit [12:0] q = addr[15:3];
+      itcm[{q, 1'b0}] = stored[31:0];
+      itcm[{q, 1'b1}] = stored[64:33];
+      i_flip[q] = stored ^ ecc_i_encode(stored[31:0], stored[64:33]);
+      if (i_flip[q] == 0) i_flip.delete(q);
+      ecc_refresh();
+    endfunction
+
+    // without the preload every codeword may hold anything, so any report is allowed
+    // until the walk has written the tcm
+    function void ecc_contents_unknown();
+      ecc_unknown = 2'b11;
+      ecc_refresh();
+    endfunction
+
+    function bit [31:0] d_addr(bit [14:0] w);
+      return DTCM_BASE + {15'd0, w, 2'b00};
+    endfunction
+
+    function bit [31:0] i_addr(bit [12:0] q);
+      return {16'd0, q, 3'b000};
+    endfunction
+
+    // a report of a kind may come from any erroneous codeword that exists, so
+    // those kinds stay allowed, and a count with a correctable codeword present is open
+    function void ecc_refresh();
+      for (int t = 0; t < 2; t++)
+        if (ecc_unknown[t]) begin
+          ecc_may[2*t+:2] = 2'b11;
+          ecc_count_open[t] = 1;
+        end
+      foreach (d_flip[w]) begin
+        if (d_kind(w) == 1) begin
+          ecc_may[0] = 1;
+          ecc_count_open[0] = 1;
+        end
+        if (d_kind(w) == 2) begin
+          ecc_may[1] = 1;
+          ecc_double_since[0][d_addr(w)] = 1;
+        end
+        if (d_kind(w) != 0) ecc_addr_seen[0][d_addr(w)] = 1;
+      end
+      foreach (i_flip[q]) begin
+        if (i_kind(q) == 1) begin
+          ecc_may[2] = 1;
+          ecc_count_open[1] = 1;
+        end
+        if (i_kind(q) == 2) begin
+          ecc_may[3] = 1;
+          ecc_double_since[1][i_addr(q)] = 1;
+        end
+        if (i_kind(q) != 0) ecc_addr_seen[1][i_addr(q)] = 1;
+      end
+    endfunction
+
+    // the testbench flipped codeword bits in the ram
+    function void plant_dtcm(bit [31:0] addr, bit [38:0] mask);
+      bit [14:0] w = addr[16:2];
+      d_flip[w] = (d_flip.exists(w) ? d_flip[w] : 39'h0) ^ mask;
+      if (d_flip[w] == 0) d_flip.delete(w);
+      if (d_scrub_maybe.exists(w)) d_scrub_maybe.delete(w);
+      ecc_refresh();
+    endfunction
+
+    function void plant_itcm(bit [31:0] addr, bit [73:0] mask);
+      bit [12:0] q = addr[15:3];
+      i_flip[q] = (i_flip.exists(q) ? i_flip[q] : 74'h0) ^ mask;
+      if (i_flip[q] == 0) i_flip.delete(q);
+      if (i_scrub_maybe.exists(q)) i_scrub_maybe.delete(q);
+      ecc_refresh();
+    endfunction
+
+    // one reader found the codeword as it is stored. certain: the read is
+    // known to have happened while the codeword held its error
+    function void ecc_report(int tcm, bit [31:0] addr, int kind, bit certain);
+      if (!ecc_on[tcm] || kind == 0) return;
+      ecc_reports++;
+      ecc_addr_seen[tcm][addr] = 1;
+      if (kind == 1) begin
+        ecc_may[2*tcm] = 1;
+        ecc_count_open[tcm] = 1;
+        if (certain) begin
+          ecc_must[2*tcm] = 1;
+          ecc_count_min[tcm]++;
+        end
+      end else begin
+        ecc_may[2*tcm+1] = 1;
+        ecc_double_since[tcm][addr] = 1;
+        if (certain) ecc_must[2*tcm+1] = 1;
+      end
+    endfunction
+
+    // a correctable read loads the scrub register, whose write may or may not follow
+    function void d_read(bit [14:0] w, bit certain);
+      int kind = d_kind(w);
+      ecc_report(0, d_addr(w), kind, certain && !d_scrub_maybe.exists(w));
+      if (ecc_on[0] && kind == 1) d_scrub_maybe[w] = 1;
+    endfunction
+
+    function void i_read(bit [12:0] q, bit certain);
+      int kind = i_kind(q);
+      ecc_report(1, i_addr(q), kind, certain && !i_scrub_maybe.exists(q));
+      if (ecc_on[1] && kind == 1) i_scrub_maybe[q] = 1;
+    endfunction
+
+    // d-tcm data as a reader sees it: corrected with checking on, as stored without
+    function bit [31:0] d_seen(bit [14:0] w);
+      if (ecc_on[0] || !d_flip.exists(w)) return dtcm[w];
+      return dtcm[w] ^ d_flip[w][31:0];
+    endfunction
+
+    function bit [31:0] i_seen(bit [13:0] word);
+      bit [12:0] q = word[13:1];
+      if (ecc_on[1] || !i_flip.exists(q)) return itcm[word];
+      return itcm[word] ^ (word[0] ? i_flip[q][64:33] : i_flip[q][31:0]);
+    endfunction
+
+    function bit ecc_take_injection(int tcm, output bit [1:0] mask);
+      mask = 0;
+      if (!ecc_inject[tcm]) return 0;
+      mask = ecc_inject[4+tcm] ? 2'b11 : 2'b01;
+      ecc_inject[tcm] = 0;
+      return 1;
+    endfunction
+
+    // a write of a whole new codeword, with the injection if one is armed
+    function void d_written(bit [14:0] w, longint cycle);
+      bit [1:0] mask;
+      if (d_flip.exists(w)) begin
+        d_cleared_at[w] = cycle;
+        d_cleared_kind[w] = d_kind(w);
+        d_flip.delete(w);
+      end
+      if (d_scrub_maybe.exists(w)) d_scrub_maybe.delete(w);
+      if (ecc_take_injection(0, mask)) begin
+        d_flip[w] = {37'd0, mask};
+        ecc_refresh();
+      end
+    endfunction
+
+    function void i_written(bit [12:0] q);
+      bit [1:0] mask;
+      if (i_flip.exists(q)) i_flip.delete(q);
+      if (i_scrub_maybe.exists(q)) i_scrub_maybe.delete(q);
+      if (ecc_take_injection(1, mask)) begin
+        i_flip[q] = {72'd0, mask};
+        ecc_refresh();
+      end
+    endfunction
+
+    // the read of a partial d-tcm write: 1 when the write is dropped. With
+    // checking off the merge takes the word as stored
+    function bit d_partial(bit [14:0] w);
+      int kind = d_kind(w);
+      d_read(w, 1);
+      if (ecc_on[0] && kind == 2) return 1;
+      if (!ecc_on[0] && d_flip.exists(w)) dtcm[w] ^= d_flip[w][31:0];
+      return 0;
+    endfunction
+
+    function bit i_partial(bit [12:0] q);
+      int kind = i_kind(q);
+      i_read(q, 1);
+      if (ecc_on[1] && kind == 2) return 1;
+      if (!ecc_on[1] && i_flip.exists(q)) begin
+        itcm[{q, 1'b0}] ^= i_flip[q][31:0];
+        itcm[{q, 1'b1}] ^= i_flip[q][64:33];
+      end
+      return 0;
+    endfunction
+
+    // one 64-bit dma beat into a tcm, 1 when a partial write was dropped
+    function bit ecc_dma_beat(bit [31:0] addr, bit [63:0] data, bit [7:0] strb);
+      bit dropped = 0;
+      bit [31:0] base = {addr[31:3], 3'b000};
+      if (strb == 0) return 0;
+      if (region_of(base) == REGION_ITCM) begin
+        if (strb != 8'hFF && i_partial(base[15:3])) return 1;
+        dma_write(base, data[31:0], strb[3:0]);
+        dma_write(base + 4, data[63:32], strb[7:4]);
+        i_written(base[15:3]);
+        return 0;
+      end
+      for (int half = 0; half < 2; half++) begin
+        bit [3:0] s = strb[4*half+:4];
+        bit [31:0] a = base + 4 * half;
+        if (s == 0) continue;
+        if (s != 4'hF && d_partial(a[16:2])) begin
+          dropped = 1;
+          continue;
+        end
+        dma_write(a, data[32*half+:32], s);
+        d_written(a[16:2], now);
+      end
+      return dropped;
+    endfunction
+
+    // an uncorrectable codeword under the bytes of a dma read beat
+    function bit ecc_dma_read(bit [31:0] addr, bit [7:0] lanes);
+      bit err = 0;
+      bit [31:0] base = {addr[31:3], 3'b000};
+      if (region_of(base) == REGION_ITCM) begin
+        i_read(base[15:3], 1);
+        return ecc_on[1] && i_kind(base[15:3]) == 2;
+      end
+      for (int half = 0; half < 2; half++) begin
+        bit [31:0] a = base + 4 * half;
+        if (lanes[4*half+:4] == 0) continue;
+        d_read(a[16:2], 1);
+        if (ecc_on[0] && d_kind(a[16:2]) == 2) err = 1;
+      end
+      return err;
+    endfunction
+
+    // debug memory accesses: 1 when the access ends with pslverr
+    function bit ecc_debug_read(bit [31:0] addr);
+      if (region_of(addr) == REGION_ITCM) begin
+        i_read(addr[15:3], 1);
+        return ecc_on[1] && i_kind(addr[15:3]) == 2;
+      end
+      if (region_of(addr) != REGION_DTCM) return 0;
+      d_read(addr[16:2], 1);
+      return ecc_on[0] && d_kind(addr[16:2]) == 2;
+    endfunction
+
+    // every i-tcm debug write is a read-modify-write of its pair
+    function bit ecc_debug_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (region_of(addr) == REGION_ITCM) begin
+        if (i_partial(addr[15:3])) return 1;
+        dma_write(addr, data, strb);
+        i_written(addr[15:3]);
+        return 0;
+      end
+      if (region_of(addr) != REGION_DTCM) return 0;
+      if (strb != 4'hF && d_partial(addr[16:2])) return 1;
+      dma_write(addr, data, strb);
+      d_written(addr[16:2], now);
+      return 0;
+    endfunction
+
+    // the walk rewrites its whole tcm
+    function void ecc_walk(int tcm, longint cycle);
+      ecc_walk_start[tcm] = cycle;
+      ecc_unknown[tcm] = 0;
+      if (tcm == 0) begin
+        foreach (dtcm[w]) begin
+          dtcm[w] = 0;
+          dtcm_valid[w] = 4'hF;
+        end
+        d_flip.delete();
+        d_scrub_maybe.delete();
+      end else begin
+        foreach (itcm[w]) begin
+          itcm[w] = NOP;
+          itcm_valid[w] = 4'hF;
+          itcm_loaded[w] = 1;
+        end
+        i_flip.delete();
+        i_scrub_maybe.delete();
+      end
+    endfunction
+
+    // a reset in the middle of a walk leaves the rows not yet written unknown
+    function void ecc_walk_cut(int tcm);
+      ecc_walk_start[tcm] = -1;
+      ecc_unknown[tcm] = 1;
+      ecc_refresh();
+      if (tcm == 0) forget_dtcm();
+      else
+        foreach (itcm[w]) begin
+          itcm_valid[w] = 0;
+          itcm_loaded[w] = 0;
+        end
+    endfunction
+
+    function bit ecc_contexts_quiet();
+      for (int o = 0; o < NCTX; o++) if (state[o] != ST_FREE && !is_halted(o)) return 0;
+      return 1;
+    endfunction
+
+    // an apb write that must end with pslverr for a reason other than the offset
+    function bit sys_write_refused(bit [15:0] offset, bit [31:0] data, bit [3:0] strb);
+      bit [15:0] w = {offset[15:2], 2'b00};
+      return w == 16'h021C && strb[0] && data[1:0] != 0 && !ecc_contexts_quiet();
+    endfunction
+
+    function void ecc_sys_write(bit [15:0] w, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] v;
+      case (w)
+        16'h0200: if (strb[0]) ecc_on = data[1:0];
+        16'h0204: if (strb[0]) begin
+          ecc_must &= ~data[3:0];
+          ecc_may &= ~data[3:0];
+          for (int t = 0; t < 2; t++) if (data[2*t+1]) ecc_double_since[t].delete();
+          ecc_refresh();
+        end
+        16'h0210, 16'h0214: begin
+          v = strobe_merge(32'(ecc_count_base[w[2]]), data, strb);
+          ecc_count_base[w[2]] = v[15:0];
+          ecc_count_min[w[2]] = 0;
+          ecc_count_open[w[2]] = 0;
+          ecc_refresh();
+        end
+        16'h0218: if (strb[0]) ecc_inject = {data[5:4], 2'b00, data[1:0]};
+        16'h021C:
+        if (strb[0] && ecc_contexts_quiet())
+          for (int t = 0; t < 2; t++)
+            if (data[t] && (ecc_walk_start[t] < 0 || now >= ecc_walk_start[t] + ECC_WALK_CYCLES)) ecc_walk(t, now);
+        default: ;
+      endcase
+    endfunction
+
+    // value of an ecc register where the model fixes it, free = 1 where only ecc_read_check can judge it
+    function bit [31:0] ecc_sys_read(bit [15:0] w, output bit free);
+      free = 0;
+      case (w)
+        16'h0200: return {30'd0, ecc_on};
+        16'h0218: return {26'd0, ecc_inject};
+        default: ;
+      endcase
+      free = 1;
+      return 0;
+    endfunction
+
+    function string ecc_read_check(bit [15:0] offset, bit [31:0] v);
+      bit [15:0] w = {offset[15:2], 2'b00};
+      int t = (w == 16'h020C || w == 16'h0214) ? 1 : 0;
+      longint low;
+      case (w)
+        16'h0204: begin
+          if (v[31:4] != 0 || (v[3:0] & ~ecc_may) != 0 || (ecc_must & ~v[3:0]) != 0)
+            return $sformatf(" ECC_STATUS %08x, model requires bits %x and allows %x;", v, ecc_must, ecc_may);
+        end
+        16'h0208, 16'h020C: begin
+          if (ecc_unknown[t]) return "";
+          if (ecc_must[2*t+1] && ecc_double_since[t].size() == 1) begin
+            foreach (ecc_double_since[t][a])
+              if (v != a) return $sformatf(" %s %08x, the one uncorrectable codeword is at %08x;",
+                                           t ? "ECC_ITCM_ADDR" : "ECC_DTCM_ADDR", v, a);
+          end else if (!ecc_addr_seen[t].exists(v) && !(v == 0 && ecc_may[2*t+:2] == 0))
+            return $sformatf(" %s %08x, no codeword with an error there;", t ? "ECC_ITCM_ADDR" : "ECC_DTCM_ADDR", v);
+          if (ecc_must[2*t+1] && ecc_double_since[t].size() > 1 && !ecc_double_since[t].exists(v))
+            return $sformatf(" %s %08x is no uncorrectable codeword while one is kept;",
+                             t ? "ECC_ITCM_ADDR" : "ECC_DTCM_ADDR", v);
+        end
+        16'h0210, 16'h0214: begin
+          low = ecc_count_base[t] + ecc_count_min[t];
+          if (low > 32'hFFFF) low = 32'hFFFF;
+          if (v > 32'hFFFF || v < low || (!ecc_count_open[t] && v != ecc_count_base[t]))
+            return $sformatf(" %s %0d, model at least %0d%s;", t ? "ECC_ITCM_COUNT" : "ECC_DTCM_COUNT", v, low,
+                             ecc_count_open[t] ? "" : " and exactly that");
+        end
+        16'h021C: begin
+          for (int k = 0; k < 2; k++)
+            if (v[k] && (ecc_walk_start[k] < 0 || now > ecc_walk_start[k] + ECC_WALK_CYCLES + 16))
+              return $sformatf(" ECC_WALK %08x shows a walk of the %s that the model has not running;", v,
+                               k ? "I-TCM" : "D-TCM");
+          if (v[31:2] != 0) return $sformatf(" ECC_WALK %08x;", v);
+        end
+        default: ;
+      endcase
+      return "";
+    endfunction
+
+    function bit ecc_offset(bit [15:0] offset);
+      return offset[15:5] == 11'h010;
     endfunction
 
   endclass

@@ -178,6 +178,7 @@
     bit error = iss.debug_mem_error(addr);
     addr = {addr[31:2], 2'b00};
     dkd_tb_pkg::apply_drains();
+    if (iss.ecc_debug_read(addr)) error = 1;
     apb_write(DBG_MEM_ADDR, addr);
     apb_access(1'b0, DBG_MEM_DATA, 32'h0, 4'h0, error, data, slverr);
     if (iss.debug_mem_bus(addr)) begin
@@ -197,8 +198,11 @@
     bit [31:0] rdata;
     bit slverr;
     bit error = iss.debug_mem_error(addr);
+    bit tcm = region_of(addr) == REGION_ITCM || region_of(addr) == REGION_DTCM;
     addr = {addr[31:2], 2'b00};
     dkd_tb_pkg::apply_drains();
+    // the model takes a tcm write, or its refusal, ahead of the access
+    if (tcm && iss.ecc_debug_write(addr, data, strb)) error = 1;
     apb_write(DBG_MEM_ADDR, addr);
     apb_access(1'b1, DBG_MEM_DATA, data, strb, error, rdata, slverr);
     if (iss.debug_mem_bus(addr)) begin
@@ -206,7 +210,7 @@
       if (!error)
         debug_device_words[addr] = strobe_merge(debug_device_words.exists(addr) ? debug_device_words[addr] :
                                                 u_mem_word(addr), data, strb);
-    end else if (!error) iss.dma_write(addr, data, strb);
+    end
   endtask
 
   // an apb read compared with the model wherever the model fixes the value

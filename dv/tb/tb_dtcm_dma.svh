@@ -22,15 +22,10 @@
   localparam int WORD_LIMIT = 6;
   localparam int WAIT_LIMIT = 16 + 5 * WORD_LIMIT;
 
-  // bank rams of the d-tcm, the bank of a word in address bits 3:2
+  // bank rams of the d-tcm, through the backdoor of the error checking tests
   function automatic bit [31:0] dtcm_ram_word(bit [31:0] addr);
-    bit [12:0] index = addr[16:4];
-    case (addr[3:2])
-      2'd0: return u_dut.u_lsu.u_dtcm.g_bank[0].u_ram.mem[index][31:0];
-      2'd1: return u_dut.u_lsu.u_dtcm.g_bank[1].u_ram.mem[index][31:0];
-      2'd2: return u_dut.u_lsu.u_dtcm.g_bank[2].u_ram.mem[index][31:0];
-      default: return u_dut.u_lsu.u_dtcm.g_bank[3].u_ram.mem[index][31:0];
-    endcase
+    bit [38:0] word = dtcm_ram_read(addr[16:2]);
+    return word[31:0];
   endfunction
 
   // d-tcm words of every write burst compared with the bank rams at its response
@@ -248,8 +243,7 @@
     for (int n = 0; n <= int'(len); n++) begin
       beat = beat_addr(addr, len, size, burst, n);
       lanes = beat_lanes(beat, size, 8) & strb[n];
-      iss.dma_write({beat[31:3], 3'b000}, data[n][31:0], lanes[3:0]);
-      iss.dma_write({beat[31:3], 3'b100}, data[n][63:32], lanes[7:4]);
+      void'(iss.ecc_dma_beat(beat, data[n], lanes[7:0]));
     end
   endtask
 

@@ -110,6 +110,8 @@ module tb_top;
   logic         s_apb_pready;
   logic [ 31:0] s_apb_prdata;
   logic         s_apb_pslverr;
+  logic         ecc_corrected;
+  logic         ecc_uncorrected;
 
   logic         dev_irq_write;
   logic [ 63:0] dev_irq_data;
@@ -198,7 +200,9 @@ module tb_top;
       .s_apb_pstrb(s_apb_pstrb),
       .s_apb_pready(s_apb_pready),
       .s_apb_prdata(s_apb_prdata),
-      .s_apb_pslverr(s_apb_pslverr)
+      .s_apb_pslverr(s_apb_pslverr),
+      .ecc_corrected(ecc_corrected),
+      .ecc_uncorrected(ecc_uncorrected)
   );
 
   dkd_axi_mem #(
@@ -492,7 +496,8 @@ module tb_top;
 
   // system registers over apb, mirrored into the model
   task automatic apb_write(bit [15:0] offset, bit [31:0] data, bit [3:0] strb = 4'hF);
-    bit expect_error = !(sys_offset_mapped(offset) && sys_offset_writable(offset));
+    bit expect_error = !(sys_offset_mapped(offset) && sys_offset_writable(offset)) ||
+        iss.sys_write_refused(offset, data, strb);
     bit [31:0] rdata;
     bit slverr;
     bit ok;
@@ -530,12 +535,15 @@ module tb_top;
     apb_expect(16'h1000, 32'hFFFF_FFFF, 32'h0);
     apb_expect(16'h10FC, 32'hFFFF_FFFF, 32'h0);
     apb_expect(16'h1110, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(16'h0200, 32'hFFFF_FFFF, 32'h3);
+    for (int i = 1; i < 8; i++) apb_expect(16'h0200 + 16'(4 * i), 32'hFFFF_FFFF, 32'h0);
     apb_expect(SYS_DBG + 16'h0004, 32'h0000_0071, boot_run ? 32'h10 : 32'h41);
     if (!boot_run) apb_expect(SYS_DBG + 16'h000C, 32'h0000_0003, 32'h2);
 
     // errors and strobes
     apb_write(16'h0000, 32'h1234_5678);
-    apb_write(16'h0200, 32'h1);
+    apb_write(16'h0220, 32'h1);
+    apb_write(16'h0208, 32'h1);
     apb_expect(16'h0000, 32'hFFFF_FFFF, 32'h444B_0100);
     apb_write(16'h1004, 32'h0000_033F, 4'h1);
     apb_expect(16'h1004, 32'hFFFF_FFFF, 32'h0000_003F);
@@ -596,6 +604,22 @@ module tb_top;
     apb_read(16'h0108, second);
     if (second != first) dkd_tb_pkg::fail($sformatf("cycle counter ran while disabled: %08x then %08x", first, second));
     apb_write(16'h0100, 32'h1);
+
+    // error checking registers: enables, count with strobes, injection arm bits
+    apb_write(16'h0200, 32'h0);
+    apb_expect(16'h0200, 32'hFFFF_FFFF, 32'h0);
+    apb_write(16'h0200, 32'h3);
+    apb_write(16'h0210, 32'h0000_1234, 4'h3);
+    apb_write(16'h0214, 32'h0000_BEEF, 4'h2);
+    apb_expect(16'h0210, 32'hFFFF_FFFF, 32'h0000_1234);
+    apb_expect(16'h0214, 32'hFFFF_FFFF, 32'h0000_BE00);
+    apb_write(16'h0210, 32'h0);
+    apb_write(16'h0214, 32'h0);
+    apb_write(16'h0218, 32'h0000_0033);
+    apb_expect(16'h0218, 32'hFFFF_FFFF, 32'h0000_0033);
+    apb_write(16'h0218, 32'h0);
+    apb_write(16'h0204, 32'hF);
+    ecc_check_registers(" after reset");
 
     // primary select and the context states of free contexts
     apb_write(16'h0004, 32'h2);
@@ -694,6 +718,7 @@ module tb_top;
     rst_n <= 1'b0;
     boot_run <= 1'b0;
     repeat (cycles) tick();
+    tcm_preload();
     rst_n <= 1'b1;
     iss.reset(1'b0, boot_addr);
     dkd_tb_pkg::drains.delete();
@@ -744,6 +769,7 @@ module tb_top;
     bit [7:0] strb[$];
     bit [1:0] resp;
     bit ok;
+    bit dropped;
     forever begin
       tick();
       if (!rst_n || u_mem.dma_requests.size() == 0) continue;
@@ -759,9 +785,10 @@ module tb_top;
       data = '{{request[67:36], request[67:36]}};
       strb = '{addr[2] ? {request[35:32], 4'h0} : {4'h0, request[35:32]}};
       u_dma.write_burst(4'h1, addr, 8'd0, 3'd2, BURST_INCR, data, strb, resp, ok);
-      if (!ok || resp != RESP_OKAY)
-        dkd_tb_pkg::fail($sformatf("requested dma write of %08x: ok %0d resp %0d", addr, ok, resp));
-      iss.dma_write(addr, request[67:36], request[35:32]);
+      dropped = iss.ecc_dma_beat(addr, data[0], strb[0]);
+      if (!ok || resp != (dropped ? RESP_SLVERR : RESP_OKAY))
+        dkd_tb_pkg::fail($sformatf("requested dma write of %08x: ok %0d resp %0d, model %s", addr, ok, resp,
+                                   dropped ? "SLVERR" : "OKAY"));
       u_mem.dma_done++;
     end
   end
@@ -826,6 +853,12 @@ module tb_top;
       u_dma.read_burst(4'(random_below(16)), addr, 8'(beats - 1), 3'd3, BURST_INCR, data, resp, ok);
       if (!ok) dkd_tb_pkg::fail($sformatf("d-tcm read-back at %08x cut short", addr));
       for (int n = 0; n < data.size(); n++) begin
+        if (iss.ecc_dma_read(addr + 8 * n, 8'hFF)) begin
+          if (resp[n] != RESP_SLVERR)
+            dkd_tb_pkg::fail($sformatf("d-tcm read-back at %08x answered %0d over an uncorrectable word", addr + 8 * n,
+                                       resp[n]));
+          continue;
+        end
         if (resp[n] != RESP_OKAY) dkd_tb_pkg::fail($sformatf("d-tcm read-back at %08x answered %0d", addr, resp[n]));
         for (int half = 0; half < 2; half++) begin
           int index = first + 2 * n + half;
@@ -917,8 +950,7 @@ module tb_top;
     bit [31:0] hi;
     bit [31:0] beat;
     bit [15:0] lanes;
-    bit [31:0] word;
-    bit [3:0] word_strb;
+    bit dropped;
     while (traffic_on) begin
       if (random_below(2) == 0) begin
         lo = write_lo;
@@ -942,17 +974,15 @@ module tb_top;
       end
       u_dma.write_burst(4'(random_below(16)), addr, len, size, burst, data, strb, resp, ok);
       if (!ok) continue;
-      if (resp != RESP_OKAY) dkd_tb_pkg::fail($sformatf("dma write at %08x answered %0d", addr, resp));
       traffic_bursts++;
+      dropped = 0;
       for (int n = 0; n <= len; n++) begin
         beat = beat_addr(addr, len, size, burst, n);
         lanes = beat_lanes(beat, size, 8) & strb[n];
-        for (int half = 0; half < 2; half++) begin
-          word = data[n][32*half+:32];
-          word_strb = lanes[4*half+:4];
-          iss.dma_write({beat[31:3], 3'b000} + 4 * half, word, word_strb);
-        end
+        if (iss.ecc_dma_beat(beat, data[n], lanes[7:0])) dropped = 1;
       end
+      if (resp != (dropped ? RESP_SLVERR : RESP_OKAY))
+        dkd_tb_pkg::fail($sformatf("dma write at %08x answered %0d, model %s", addr, resp, dropped ? "SLVERR" : "OKAY"));
     end
   endtask
 
@@ -971,6 +1001,12 @@ module tb_top;
       if (!ok) continue;
       traffic_bursts++;
       foreach (data[n]) begin
+        if (iss.ecc_dma_read(addr + 8 * n, 8'hFF)) begin
+          if (resp[n] != RESP_SLVERR)
+            dkd_tb_pkg::fail($sformatf("dma read at %08x answered %0d over an uncorrectable pair", addr + 8 * n,
+                                       resp[n]));
+          continue;
+        end
         if (resp[n] != RESP_OKAY) dkd_tb_pkg::fail($sformatf("dma read at %08x answered %0d", addr, resp[n]));
         for (int half = 0; half < 2; half++) begin
           word_addr = addr + 8 * n + 4 * half;
@@ -1324,6 +1360,7 @@ module tb_top;
     bit [1:0] resp;
     bit ok;
     bit done = 0;
+    bit dropped = 0;
     bit [31:0] beat;
     bit [15:0] lanes;
     for (int n = 0; n <= len; n++) begin
@@ -1342,15 +1379,14 @@ module tb_top;
       end
     join_any
     if (!done) dkd_tb_pkg::fail($sformatf("dma hang: %s", u_dma.write_state));
-    if (!ok || resp != RESP_OKAY)
-      dkd_tb_pkg::fail($sformatf("dma write %08x len %0d size %0d burst %0d: ok %0d resp %0d", addr, len, size, burst,
-                                 ok, resp));
     for (int n = 0; n <= len; n++) begin
       beat = beat_addr(addr, len, size, burst, n);
       lanes = beat_lanes(beat, size, 8) & strb[n];
-      iss.dma_write({beat[31:3], 3'b000}, data[n][31:0], lanes[3:0]);
-      iss.dma_write({beat[31:3], 3'b100}, data[n][63:32], lanes[7:4]);
+      if (iss.ecc_dma_beat(beat, data[n], lanes[7:0])) dropped = 1;
     end
+    if (!ok || resp != (dropped ? RESP_SLVERR : RESP_OKAY))
+      dkd_tb_pkg::fail($sformatf("dma write %08x len %0d size %0d burst %0d: ok %0d resp %0d, model %s", addr, len,
+                                 size, burst, ok, resp, dropped ? "SLVERR" : "OKAY"));
     traffic_bursts++;
   endtask
 
@@ -1378,6 +1414,12 @@ module tb_top;
     foreach (data[n]) begin
       beat = beat_addr(addr, len, size, burst, n);
       lanes = beat_lanes(beat, size, 8);
+      if (iss.ecc_dma_read(beat, lanes[7:0])) begin
+        if (resp[n] != RESP_SLVERR)
+          dkd_tb_pkg::fail($sformatf("dma read %08x beat %0d answered %0d over an uncorrectable codeword", addr, n,
+                                     resp[n]));
+        continue;
+      end
       if (resp[n] != RESP_OKAY) dkd_tb_pkg::fail($sformatf("dma read %08x beat %0d answered %0d", addr, n, resp[n]));
       for (int b = 0; b < 8; b++) begin
         if (!lanes[b]) continue;
@@ -1749,6 +1791,9 @@ module tb_top;
   `include "tb_randdbg.svh"
   `include "tb_dtcm_dma.svh"
   `include "tb_dtcm_debug.svh"
+  `include "tb_ecc_infra.svh"
+  `include "tb_ecc_prog.svh"
+  `include "tb_ecc_dtcm.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1811,6 +1856,7 @@ module tb_top;
   `TB_TEST(dtcm_rate)
   `TB_TEST_FAMILY(dtcm_debug_resume, test_dtcm_debug_resume)
   `TB_TEST_FAMILY(dtcm_debug_mix, test_dtcm_debug_mix)
+  `TB_TEST_FAMILY(ecc_dtcm_, test_ecc_dtcm)
 
   initial begin
     string text;
@@ -1836,6 +1882,7 @@ module tb_top;
     if ($test$plusargs("dma_traffic")) traffic_on = 1;
     if ($test$plusargs("dma_no_wrap")) traffic_wrap = 0;
     if ($test$plusargs("progress")) progress_on = 1;
+    if ($test$plusargs("ecc_no_preload")) ecc_preload = 0;
     if ($value$plusargs("latency_ctx=%d", value)) begin
       latency_ctx = value;
       dkd_tb_pkg::entry_ctx = value;
