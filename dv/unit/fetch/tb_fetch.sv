@@ -280,6 +280,13 @@ module tb_fetch;
   endtask
 
   // per-context execution model
+  bit unchecked;
+  bit greedy;
+  bit bad_packets[bit [31:0]];
+  int bad_fetch_faults;
+  localparam int TraceLen = 160;
+  bit [32:0] ecc_trace[C][TraceLen];
+  int ecc_trace_cycle;
   bit [31:0] arch_pc[C];
   bit [31:0] call_stack[C][$];
   bit running[C];
@@ -315,7 +322,19 @@ module tb_fetch;
     upd_cond = 0;
     upd_call = 0;
     upd_ret = 0;
+    if (unchecked) return;
     if (pc != arch_pc[ctx]) $fatal(1, "ctx %0d head pc %08h, expected %08h", ctx, pc, arch_pc[ctx]);
+    if (bad_packets.exists(pc)) begin
+      // a packet with an uncorrectable pair traps as a fetch bus error does
+      if (!last[`DKD_UOP_V] || !last[`DKD_UOP_ILL] || last[`DKD_UOP_FU] != `DKD_FU_SYS ||
+          last[`DKD_UOP_OP] != 5'd1 || last[`DKD_UOP_IMM] != pc || head_uop(ctx, 0) != '0)
+        $fatal(1, "ctx %0d packet %08h with an uncorrectable pair is not a fault packet", ctx, pc);
+      bad_fetch_faults++;
+      redirect = 1;
+      target = start_of(ctx);
+      arch_pc[ctx] = target;
+      return;
+    end
     if (!fe_head_pred_taken[ctx] && pred != pc + 16)
       $fatal(1, "ctx %0d not-taken prediction %08h", ctx, pred);
     if (!prog_kind.exists(pc)) begin
@@ -467,6 +486,11 @@ module tb_fetch;
     bp_upd_valid = 1'b0;
     bp_upd_mispredict = 1'b0;
     if (rst_n) begin
+      if (ecc_trace_cycle < TraceLen) begin
+        for (int ctx = 0; ctx < C; ctx++)
+          ecc_trace[ctx][ecc_trace_cycle] = {fe_head_valid[ctx], fe_head_pc[ctx*32+:32]};
+        ecc_trace_cycle++;
+      end
       if (measuring && run_cycle < RunCycles) begin
         trace[run_index][run_cycle] = {fe_head_valid[0], fe_head_pc[31:0]};
         run_cycle++;
@@ -481,13 +505,13 @@ module tb_fetch;
       for (int ctx = 0; ctx < C; ctx++) begin
         automatic bit is_primary = primary_valid && (ctx == int'(primary_ctx));
         if (secondaries_on && !is_primary && running[ctx]) begin
-          if (fe_head_valid[ctx] && $urandom_range(0, 2) != 0) begin
+          if (fe_head_valid[ctx] && (greedy || $urandom_range(0, 2) != 0)) begin
             automatic bit [31:0] pc = fe_head_pc[ctx*32+:32];
             automatic bit is_branch = prog_kind.exists(pc) && prog_kind[pc] != PK_SEQ;
             if (!(is_branch && bus_busy)) issue(ctx, bus_busy);
           end
           // an occasional interrupt-like restart
-          if (!fe_redirect_valid[ctx] && $urandom_range(0, 199) == 0) begin
+          if (!greedy && !fe_redirect_valid[ctx] && $urandom_range(0, 199) == 0) begin
             mg_head_pop[ctx] = 1'b0;
             fe_redirect_valid[ctx] = 1'b1;
             fe_redirect_pc[ctx*32+:32] = start_of(ctx);
@@ -495,7 +519,7 @@ module tb_fetch;
             call_stack[ctx].delete();
           end
         end
-        if (secondaries_on && running[ctx] && (switching || ctx != 0)) begin
+        if (secondaries_on && !greedy && running[ctx] && (switching || ctx != 0)) begin
           ctx_fetch_en[ctx] = ($urandom_range(0, 9) != 0);
         end
       end
@@ -571,6 +595,517 @@ module tb_fetch;
       dma_count++;
     end
     dma_busy = 0;
+  endtask
+
+  // Hsiao (74,66) code of the testbench, built from the H-matrix rule of the Interface document
+  bit [7:0] h_column[66];
+
+  function automatic void build_columns();
+    int index = 0;
+    for (int value = 0; value < 256 && index < 56; value++)
+      if ($countones(value) == 3) h_column[index++] = 8'(value);
+    for (int value = 0; value < 256 && index < 66; value++)
+      if ($countones(value) == 5) h_column[index++] = 8'(value);
+  endfunction
+
+  function automatic bit [7:0] model_check(bit [65:0] code);
+    bit [7:0] check = '0;
+    for (int i = 0; i < 66; i++) if (code[i]) check ^= h_column[i];
+    return check;
+  endfunction
+
+  // lane words of a pair as the rams hold them, lower lane first
+  function automatic bit [77:0] model_words(bit [63:0] ops);
+    bit [65:0] code = {ops[63:32] != Nop, ops[63:32], ops[31:0] != Nop, ops[31:0]};
+    bit [ 7:0] check = model_check(code);
+    return {2'b00, check[7:4], code[65:33], 2'b00, check[3:0], code[32:0]};
+  endfunction
+
+  // codeword bit k of a pair inside its two lane words
+  function automatic int word_bit(int k);
+    if (k < 33) return k;
+    if (k < 66) return 39 + k - 33;
+    if (k < 70) return 33 + k - 66;
+    return 39 + 33 + k - 70;
+  endfunction
+
+  // backdoor into the ram models
+  function automatic bit [38:0] ram_get(int b, int l, int r);
+    case ({b[0], l[1:0]})
+      3'd0: return u_fetch.u_itcm.g_bank[0].g_lane[0].u_ram.mem[r];
+      3'd1: return u_fetch.u_itcm.g_bank[0].g_lane[1].u_ram.mem[r];
+      3'd2: return u_fetch.u_itcm.g_bank[0].g_lane[2].u_ram.mem[r];
+      3'd3: return u_fetch.u_itcm.g_bank[0].g_lane[3].u_ram.mem[r];
+      3'd4: return u_fetch.u_itcm.g_bank[1].g_lane[0].u_ram.mem[r];
+      3'd5: return u_fetch.u_itcm.g_bank[1].g_lane[1].u_ram.mem[r];
+      3'd6: return u_fetch.u_itcm.g_bank[1].g_lane[2].u_ram.mem[r];
+      default: return u_fetch.u_itcm.g_bank[1].g_lane[3].u_ram.mem[r];
+    endcase
+  endfunction
+
+  task automatic ram_set(int b, int l, int r, bit [38:0] value);
+    case ({b[0], l[1:0]})
+      3'd0: u_fetch.u_itcm.g_bank[0].g_lane[0].u_ram.mem[r] = value;
+      3'd1: u_fetch.u_itcm.g_bank[0].g_lane[1].u_ram.mem[r] = value;
+      3'd2: u_fetch.u_itcm.g_bank[0].g_lane[2].u_ram.mem[r] = value;
+      3'd3: u_fetch.u_itcm.g_bank[0].g_lane[3].u_ram.mem[r] = value;
+      3'd4: u_fetch.u_itcm.g_bank[1].g_lane[0].u_ram.mem[r] = value;
+      3'd5: u_fetch.u_itcm.g_bank[1].g_lane[1].u_ram.mem[r] = value;
+      3'd6: u_fetch.u_itcm.g_bank[1].g_lane[2].u_ram.mem[r] = value;
+      default: u_fetch.u_itcm.g_bank[1].g_lane[3].u_ram.mem[r] = value;
+    endcase
+  endtask
+
+  function automatic bit [77:0] pair_get(bit [31:0] addr);
+    int b = int'(addr[4]);
+    int r = int'(addr[15:5]);
+    int l = 2 * int'(addr[3]);
+    return {ram_get(b, l + 1, r), ram_get(b, l, r)};
+  endfunction
+
+  task automatic pair_set(bit [31:0] addr, bit [77:0] words);
+    int b = int'(addr[4]);
+    int r = int'(addr[15:5]);
+    int l = 2 * int'(addr[3]);
+    ram_set(b, l, r, words[38:0]);
+    ram_set(b, l + 1, r, words[77:39]);
+  endtask
+
+  // flips codeword bits of the pair at addr
+  task automatic plant(bit [31:0] addr, int first, int second = -1);
+    bit [77:0] words = pair_get(addr);
+    words[word_bit(first)] ^= 1'b1;
+    if (second >= 0) words[word_bit(second)] ^= 1'b1;
+    pair_set(addr, words);
+  endtask
+
+  function automatic bit [63:0] image_pair(bit [31:0] addr);
+    bit [31:0] base = {addr[31:3], 3'd0};
+    return {image_word(base + 4), image_word(base)};
+  endfunction
+
+  // error report, summed while counting is on
+  int corr_total;
+  int uncorr_total;
+  bit [`DKD_ITCM_AW-1:3] last_corr_addr;
+  bit [`DKD_ITCM_AW-1:3] last_uncorr_addr;
+  int inject_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      corr_total <= corr_total + int'(itcm_ecc_corr_count);
+      if (itcm_ecc_corr_count != 0 && !itcm_ecc_uncorr) last_corr_addr <= itcm_ecc_addr;
+      if (itcm_ecc_uncorr) begin
+        uncorr_total <= uncorr_total + 1;
+        last_uncorr_addr <= itcm_ecc_addr;
+      end
+      if (itcm_inject_done) inject_pulses <= inject_pulses + 1;
+    end
+  end
+
+  // the arm bit of the system register, cleared by the pulse
+  always @(posedge clk) begin
+    if (itcm_inject_done) itcm_inject_arm <= 1'b0;
+  end
+
+  task automatic clear_report();
+    @(negedge clk);
+    corr_total = 0;
+    uncorr_total = 0;
+    inject_pulses = 0;
+  endtask
+
+  // pipelined dma requests, answers collected in order
+  typedef struct {
+    bit we;
+    bit [31:0] addr;
+    bit [63:0] wdata;
+    bit [7:0] strb;
+  } dma_req_t;
+  typedef struct {
+    bit we;
+    bit [63:0] rdata;
+    bit err;
+    int at;
+  } dma_ans_t;
+
+  dma_ans_t answers[$];
+  int grant_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && (itcm_dma_rvalid || itcm_dma_wdone)) begin
+      automatic dma_ans_t ans;
+      ans.we = itcm_dma_wdone;
+      ans.rdata = itcm_dma_rdata;
+      ans.err = itcm_dma_wdone ? itcm_dma_werr : itcm_dma_rerr;
+      ans.at = cycle;
+      answers.push_back(ans);
+    end
+  end
+
+  task automatic dma_stream(dma_req_t reqs[$]);
+    int n = 0;
+    answers.delete();
+    grant_cycles.delete();
+    while (n < reqs.size()) begin
+      @(negedge clk);
+      itcm_dma_req = 1'b1;
+      itcm_dma_we = reqs[n].we;
+      itcm_dma_addr = reqs[n].addr[`DKD_ITCM_AW-1:3];
+      itcm_dma_wdata = reqs[n].wdata;
+      itcm_dma_wstrb = reqs[n].strb;
+      #1;
+      if (itcm_dma_gnt) begin
+        grant_cycles.push_back(cycle);
+        n++;
+      end
+    end
+    @(negedge clk);
+    itcm_dma_req = 1'b0;
+    while (answers.size() < reqs.size()) @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (answers.size() != reqs.size())
+      $fatal(1, "%0d dma answers for %0d requests", answers.size(), reqs.size());
+    foreach (reqs[i])
+      if (answers[i].we != reqs[i].we) $fatal(1, "dma answer %0d of the wrong kind", i);
+  endtask
+
+  function automatic dma_req_t req(bit we, bit [31:0] addr, bit [63:0] wdata = 0, bit [7:0] strb = 0);
+    dma_req_t r;
+    r.we = we;
+    r.addr = addr;
+    r.wdata = wdata;
+    r.strb = strb;
+    return r;
+  endfunction
+
+  function automatic bit [63:0] merge_pair(bit [63:0] old, bit [63:0] wdata, bit [7:0] strb);
+    for (int b = 0; b < 8; b++) if (strb[b]) old[b*8+:8] = wdata[b*8+:8];
+    return old;
+  endfunction
+
+  task automatic expect_pair(bit [31:0] addr, bit [77:0] want, string what);
+    bit [77:0] got = pair_get(addr);
+    if (got != want) $fatal(1, "%s: pair %08h holds %h, expected %h", what, addr, got, want);
+  endtask
+
+  // a short run of the primary on port p and context 2 on port s, both issuing every cycle
+  task automatic timing_run();
+    rst_n = 1'b0;
+    ctx_fetch_en = '0;
+    primary_valid = 1'b0;
+    secondaries_on = 1'b0;
+    for (int ctx = 0; ctx < C; ctx++) begin
+      running[ctx] = 0;
+      call_stack[ctx].delete();
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    greedy = 1;
+    primary_ctx = 2'd0;
+    primary_valid = 1'b1;
+    ctx_fetch_en = 4'b0101;
+    running[0] = 1;
+    running[2] = 1;
+    arch_pc[0] = PrimaryStart;
+    arch_pc[2] = Ctx2Start;
+    @(posedge clk);
+    boot_req = 4'b0101;
+    boot_pc[0] = PrimaryStart;
+    boot_pc[2] = Ctx2Start;
+    secondaries_on = 1'b1;
+    @(negedge clk);
+    ecc_trace_cycle = 0;
+    wait (ecc_trace_cycle == TraceLen);
+    secondaries_on = 1'b0;
+    running = '{default: 0};
+    ctx_fetch_en = '0;
+    greedy = 0;
+    repeat (10) @(negedge clk);
+  endtask
+
+  // first cycle at which ctx heads pc
+  function automatic int first_head(bit [32:0] trace[C][TraceLen], int ctx, bit [31:0] pc);
+    for (int t = 0; t < TraceLen; t++) if (trace[ctx][t] == {1'b1, pc}) return t;
+    return -1;
+  endfunction
+
+  bit [32:0] ref_trace[C][TraceLen];
+
+  // the head stream of ctx equals the reference up to cycle from and two cycles later after it
+  task automatic expect_shift(int ctx, int from, int upto, string what);
+    for (int t = 0; t < upto; t++) begin
+      automatic bit [32:0] want = (t < from) ? ref_trace[ctx][t] : (t < from + 2) ? 33'd0 :
+          ref_trace[ctx][t-2];
+      if (ecc_trace[ctx][t][32] != want[32] || (want[32] && ecc_trace[ctx][t] != want))
+        $fatal(1, "%s: ctx %0d head at cycle %0d is %h, expected %h", what, ctx, t,
+               ecc_trace[ctx][t], want);
+    end
+  endtask
+
+  task automatic fetch_error_tests();
+    bit [31:0] p_pkt = PrimaryStart + 16 * 9;
+    bit [31:0] s_pkt = Ctx2Start + 16 * 3;
+    int from;
+
+    // reference without errors
+    timing_run();
+    ref_trace = ecc_trace;
+    if (first_head(ref_trace, 0, p_pkt) < 0 || first_head(ref_trace, 2, s_pkt) < 0)
+      $fatal(1, "timing run does not reach the packets with errors");
+
+    // port s corrects, port p is not disturbed
+    clear_report();
+    plant(s_pkt + 8, 12);
+    timing_run();
+    from = first_head(ref_trace, 2, s_pkt);
+    expect_shift(2, from, from + 20, "corrected fetch on port s");
+    expect_shift(0, TraceLen, TraceLen, "port p during a correction of port s");
+    if (corr_total < 1 || last_corr_addr != (s_pkt[`DKD_ITCM_AW-1:3] + 1'b1))
+      $fatal(1, "port s correction reported %0d times at %h", corr_total, last_corr_addr);
+    expect_pair(s_pkt + 8, model_words(image_pair(s_pkt + 8)), "scrub after port s");
+    $display("port s: corrected packet %08h two cycles late, port p unchanged, %0d reported",
+             s_pkt, corr_total);
+
+    // port p corrects, a check bit this time
+    clear_report();
+    plant(p_pkt, 70);
+    timing_run();
+    from = first_head(ref_trace, 0, p_pkt);
+    expect_shift(0, from, TraceLen / 2, "corrected fetch on port p");
+    if (corr_total < 1 || last_corr_addr != p_pkt[`DKD_ITCM_AW-1:3])
+      $fatal(1, "port p correction reported %0d times at %h", corr_total, last_corr_addr);
+    expect_pair(p_pkt, model_words(image_pair(p_pkt)), "scrub after port p");
+
+    // a data bit of slot 0 that the tag check sees
+    clear_report();
+    plant(p_pkt, 25);
+    timing_run();
+    expect_shift(0, from, TraceLen / 2, "corrected slot 0 on port p");
+    $display("port p: corrected packet %08h two cycles late", p_pkt);
+
+    // uncorrectable pair: fault packet, reported, left as it is
+    clear_report();
+    bad_fetch_faults = 0;
+    plant(s_pkt, 3, 40);
+    bad_packets[s_pkt] = 1;
+    timing_run();
+    if (bad_fetch_faults == 0) $fatal(1, "uncorrectable fetch did not fault");
+    if (uncorr_total == 0 || last_uncorr_addr != s_pkt[`DKD_ITCM_AW-1:3])
+      $fatal(1, "uncorrectable fetch not reported");
+    expect_shift(0, TraceLen, TraceLen, "port p during a fault of port s");
+    bad_packets.delete();
+    pair_set(s_pkt, model_words(image_pair(s_pkt)));
+    $display("uncorrectable fetch: %0d fault packets, %0d reports", bad_fetch_faults, uncorr_total);
+
+    // checking off: data as read, nothing reported, no delay
+    clear_report();
+    itcm_ecc_en = 1'b0;
+    plant(p_pkt, 71);
+    timing_run();
+    expect_shift(0, TraceLen, TraceLen, "port p with checking off");
+    if (corr_total != 0 || uncorr_total != 0) $fatal(1, "report while checking is off");
+    expect_pair(p_pkt, model_words(image_pair(p_pkt)) ^ (78'd1 << word_bit(71)),
+                "no scrub while checking is off");
+    itcm_ecc_en = 1'b1;
+    pair_set(p_pkt, model_words(image_pair(p_pkt)));
+  endtask
+
+  localparam bit [31:0] DmaBase = 32'h0000_C000;
+
+  task automatic dma_error_tests();
+    dma_req_t reqs[$];
+    bit [63:0] written[$];
+    bit [77:0] stored;
+    bit [63:0] data;
+    bit [63:0] want;
+    bit [31:0] addr;
+
+    // full pairs, one grant per cycle with the banks free
+    for (int n = 0; n < 16; n++) reqs.push_back(req(1, DmaBase + 32'(8 * n), {$urandom, $urandom}, 8'hFF));
+    dma_stream(reqs);
+    for (int n = 1; n < 16; n++)
+      if (grant_cycles[n] != grant_cycles[n-1] + 1) $fatal(1, "full pair writes not one per cycle");
+    foreach (reqs[n]) begin
+      written.push_back(reqs[n].wdata);
+      expect_pair(reqs[n].addr, model_words(reqs[n].wdata), "full pair write");
+      if (answers[n].err) $fatal(1, "full pair write answered with an error");
+    end
+    // and read back in one stream
+    reqs.delete();
+    for (int n = 0; n < 16; n++) reqs.push_back(req(0, DmaBase + 32'(8 * n)));
+    dma_stream(reqs);
+    for (int n = 1; n < 16; n++)
+      if (grant_cycles[n] != grant_cycles[n-1] + 1) $fatal(1, "pair reads not one per cycle");
+    for (int n = 0; n < 16; n++)
+      if (answers[n].rdata != written[n] || answers[n].err) $fatal(1, "pair read %0d wrong", n);
+    if (answers[0].at - grant_cycles[0] < 3) $fatal(1, "read answered too early");
+    $display("dma: 16 full pairs written and read at one per cycle, first answer %0d cycles after its grant",
+             answers[0].at - grant_cycles[0]);
+
+    // narrow writes into one pair back to back, each byte once (review case E3)
+    addr = DmaBase + 32'h100;
+    data = {$urandom, $urandom};
+    reqs.delete();
+    reqs.push_back(req(1, addr, {Nop, Nop}, 8'hFF));
+    for (int b = 0; b < 8; b++) reqs.push_back(req(1, addr, data, 8'(1 << b)));
+    reqs.push_back(req(0, addr));
+    dma_stream(reqs);
+    if (answers[9].rdata != data) $fatal(1, "byte writes to one pair gave %h, expected %h", answers[9].rdata, data);
+    expect_pair(addr, model_words(data), "byte writes to one pair");
+    // halfwords that turn a nop slot into an operation and back
+    reqs.delete();
+    reqs.push_back(req(1, addr, {Nop, Nop}, 8'hFF));
+    reqs.push_back(req(1, addr, {32'h0000_0000, 32'h0000_0093}, 8'h03));
+    reqs.push_back(req(1, addr, {32'h0000_0000, 32'h0000_0013}, 8'h01));
+    reqs.push_back(req(1, addr, {32'h0012_3456, 32'h0000_0000}, 8'h70));
+    dma_stream(reqs);
+    expect_pair(addr, model_words({32'h0012_3456, Nop}), "valid bits of narrow writes");
+    $display("dma: back-to-back narrow writes into one pair kept every byte");
+
+    // read of a correctable pair: corrected, reported, scrubbed
+    addr = DmaBase + 32'h200;
+    data = {$urandom, $urandom};
+    reqs.delete();
+    reqs.push_back(req(1, addr, data, 8'hFF));
+    dma_stream(reqs);
+    clear_report();
+    plant(addr, 50);
+    reqs.delete();
+    reqs.push_back(req(0, addr));
+    dma_stream(reqs);
+    if (answers[0].rdata != data || answers[0].err) $fatal(1, "corrected dma read wrong");
+    if (corr_total != 1 || last_corr_addr != addr[`DKD_ITCM_AW-1:3]) $fatal(1, "dma read correction not reported");
+    expect_pair(addr, model_words(data), "scrub after a dma read");
+
+    // read of an uncorrectable pair
+    clear_report();
+    plant(addr, 0, 65);
+    reqs.delete();
+    reqs.push_back(req(0, addr));
+    dma_stream(reqs);
+    if (!answers[0].err || uncorr_total != 1) $fatal(1, "uncorrectable dma read not flagged");
+
+    // narrow write into it: pair left as it is, write error
+    stored = pair_get(addr);
+    reqs.delete();
+    reqs.push_back(req(1, addr, 64'hFF, 8'h01));
+    dma_stream(reqs);
+    if (!answers[0].err) $fatal(1, "narrow write into an uncorrectable pair answered without error");
+    expect_pair(addr, stored, "narrow write into an uncorrectable pair");
+
+    // narrow write into a correctable pair merges the corrected data
+    reqs.delete();
+    reqs.push_back(req(1, addr, data, 8'hFF));
+    dma_stream(reqs);
+    plant(addr, 33);
+    clear_report();
+    reqs.delete();
+    reqs.push_back(req(1, addr, 64'hAB00, 8'h02));
+    dma_stream(reqs);
+    data[15:8] = 8'hAB;
+    if (answers[0].err || corr_total != 1) $fatal(1, "narrow write into a correctable pair");
+    expect_pair(addr, model_words(data), "narrow write into a correctable pair");
+    $display("dma: corrected and uncorrectable reads and narrow writes as specified");
+
+    // a full write right behind the read that found the error cancels the scrub
+    plant(addr, 7);
+    reqs.delete();
+    reqs.push_back(req(0, addr));
+    reqs.push_back(req(1, addr, ~data, 8'hFF));
+    dma_stream(reqs);
+    repeat (10) @(negedge clk);
+    if (answers[0].rdata != data) $fatal(1, "read before the cancelling write wrong");
+    expect_pair(addr, model_words(~data), "scrub cancelled by a dma write");
+    $display("dma: scrub cancelled by a full write");
+
+    // injection: single into a full write, double into a narrow write
+    clear_report();
+    itcm_inject_double = 1'b0;
+    itcm_inject_arm = 1'b1;
+    reqs.delete();
+    reqs.push_back(req(1, addr, data, 8'hFF));
+    reqs.push_back(req(1, addr + 8, data, 8'hFF));
+    dma_stream(reqs);
+    if (inject_pulses != 1 || itcm_inject_arm) $fatal(1, "injection pulses %0d", inject_pulses);
+    expect_pair(addr, model_words(data) ^ 78'd1, "single injection");
+    expect_pair(addr + 8, model_words(data), "write after the injection");
+    itcm_inject_double = 1'b1;
+    itcm_inject_arm = 1'b1;
+    reqs.delete();
+    reqs.push_back(req(1, addr + 8, 64'h5A00_0000, 8'h08));
+    reqs.push_back(req(0, addr));
+    reqs.push_back(req(0, addr + 8));
+    dma_stream(reqs);
+    want = data;
+    want[31:24] = 8'h5A;
+    if (answers[1].rdata != data || answers[1].err) $fatal(1, "read of the single injection");
+    if (!answers[2].err) $fatal(1, "double injection not detected");
+    expect_pair(addr + 8, model_words(want) ^ 78'd3, "double injection");
+    if (inject_pulses != 2 || corr_total != 1 || uncorr_total != 1) $fatal(1, "injection report");
+    itcm_inject_double = 1'b0;
+    $display("dma: single and double injection");
+  endtask
+
+  // walk over both banks, dma waiting, then a reset in the middle of a walk
+  task automatic walk_tests();
+    dma_req_t reqs[$];
+    int start;
+    int busy_cycles;
+    bit [77:0] nop_words = model_words({Nop, Nop});
+    bit [77:0] kept;
+
+    @(negedge clk);
+    itcm_walk_start = 1'b1;
+    @(negedge clk);
+    itcm_walk_start = 1'b0;
+    start = cycle;
+    reqs.push_back(req(1, DmaBase, {$urandom, $urandom}, 8'hFF));
+    reqs.push_back(req(0, DmaBase));
+    fork
+      dma_stream(reqs);
+      begin
+        while (itcm_walk_busy) @(negedge clk);
+        busy_cycles = cycle - start;
+      end
+    join
+    if (busy_cycles < 2047 || busy_cycles > 2049) $fatal(1, "walk took %0d cycles", busy_cycles);
+    if (answers[0].at < start + 2048) $fatal(1, "dma served during the walk");
+    for (int r = 0; r < 2048; r++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int j = 0; j < 2; j++) begin
+          automatic bit [31:0] a = {16'd0, 11'(r), 1'(b), 1'(j), 3'd0};
+          if (a == DmaBase) expect_pair(a, model_words(reqs[0].wdata), "dma write after the walk");
+          else if (pair_get(a) != nop_words) $fatal(1, "walk left pair %08h at %h", a, pair_get(a));
+        end
+      end
+    end
+    $display("walk: %0d cycles, every pair a nop pair with clear valid bits, dma served after it",
+             busy_cycles);
+
+    // reset in the middle of a walk ends it, with an access in the first cycle after reset
+    pair_set(32'h0000_FFF8, model_words(64'h1234_5678_9ABC_DEF0));
+    kept = pair_get(32'h0000_FFF8);
+    pair_set(32'h0000_0400, model_words(64'h1234_5678_9ABC_DEF0));
+    @(negedge clk);
+    itcm_walk_start = 1'b1;
+    @(negedge clk);
+    itcm_walk_start = 1'b0;
+    repeat (300) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    if (itcm_walk_busy) $fatal(1, "walk still busy after reset");
+    reqs.delete();
+    reqs.push_back(req(0, 32'h0000_FFF8));
+    dma_stream(reqs);
+    if (answers[0].rdata != 64'h1234_5678_9ABC_DEF0 || answers[0].err)
+      $fatal(1, "pair beyond the walk's reset changed");
+    expect_pair(32'h0000_FFF8, kept, "row after the reset of a walk");
+    expect_pair(32'h0000_0400, nop_words, "row before the reset of a walk");
+    $display("walk: reset at %0d cycles ends it, rows beyond kept", 300);
   endtask
 
   task automatic start_run(int index, bit with_others, bit measure);
@@ -650,6 +1185,13 @@ module tb_fetch;
     itcm_inject_arm = 1'b0;
     itcm_inject_double = 1'b0;
     itcm_walk_start = 1'b0;
+    greedy = 0;
+    unchecked = 0;
+    bad_fetch_faults = 0;
+    ecc_trace_cycle = TraceLen;
+    corr_total = 0;
+    uncorr_total = 0;
+    inject_pulses = 0;
     measuring = 0;
     switching = 0;
     switches = 0;
@@ -660,6 +1202,7 @@ module tb_fetch;
     dma_count = 0;
     faults = 0;
 
+    build_columns();
     build_programs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -765,6 +1308,11 @@ module tb_fetch;
              pops[2], pops[3]);
     if (bp_hits < 100) $fatal(1, "breakpoint flag set on only %0d of %0d heads", bp_hits, bp_heads);
     $display("breakpoints: %0d writes, flag set on %0d of %0d heads checked", bp_writes, bp_hits, bp_heads);
+
+    // error checking
+    fetch_error_tests();
+    dma_error_tests();
+    walk_tests();
     $display("TEST PASSED");
     $finish;
   end
