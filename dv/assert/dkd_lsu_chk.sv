@@ -23,7 +23,21 @@ module dkd_lsu_chk #(
     input logic [      CTX_W-1:0] lr_ctx,
     input logic [    INDEX_W-1:0] lr_index,
     input logic [        CTX-1:0] wr_done,
-    input logic [CTX*INDEX_W-1:0] wr_index
+    input logic [CTX*INDEX_W-1:0] wr_index,
+    input logic                   ls_wb_retry,
+    input logic                   wb_start,
+    input logic [      CTX_W-1:0] wb_ctx,
+    input logic                   ex2_start,
+    input logic [      CTX_W-1:0] ex2_ctx,
+    input logic [        CTX-1:0] wr_valid,
+    input logic [      CTX*4-1:0] wr_strb,
+    input logic [     CTX*32-1:0] wr_data,
+    input logic [      CTX*7-1:0] wr_check,
+    input logic [        CTX-1:0] wr_drop,
+    input logic [        CTX-1:0] drop_pend,
+    input logic                   drop_report,
+    input logic                   rl_ecc_corr,
+    input logic                   rl_ecc_uncorr
 );
 
   // ex2 answers at most one way, and only for a valid operation
@@ -59,6 +73,53 @@ module dkd_lsu_chk #(
     end
   endfunction
 
+  // check bits of a whole-word write, from the h-matrix of the interface
+  // description: data bit i has the i-th smallest 7-bit column of weight 3
+  function automatic logic [6:0] check_of(input logic [31:0] data);
+    logic [6:0] check;
+    int i;
+    check = '0;
+    i = 0;
+    for (int v = 1; v < 128; v++) begin
+      if ($countones(v) == 3 && i < 32) begin
+        if (data[i]) check ^= 7'(v);
+        i++;
+      end
+    end
+    return check;
+  endfunction
+
+  for (genvar c = 0; c < CTX; c++) begin : g_write
+    a_whole_word_check :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid[c] && wr_strb[c*4+:4] == 4'hF |->
+        wr_check[c*7+:7] == check_of(wr_data[c*32+:32]));
+
+    // a drop ends its write, and the context drains nothing until it is reported
+    a_drop_done :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_drop[c] |-> wr_done[c]);
+    a_drop_holds_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drop_pend[c] |-> !(wr_valid[c] && wr_strb[c*4+:4] != 4'hF));
+  end
+
+  // a load is retried from wb only after it answered in ex2, and its wait
+  // record is free of any operation starting from ex2
+  a_retry_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_wb_retry |-> $past(ls_ex2_done));
+  a_retry_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_start && ex2_start |-> wb_ctx != ex2_ctx);
+
+  c_wb_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_start);
+  c_retry_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) rl_ecc_corr);
+  c_retry_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) rl_ecc_uncorr);
+  c_drain_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_report);
+
   c_lr_drain_meet :
   cover property (@(posedge clk) disable iff (!rst_n)
       lr_read && lr_drain_meet(lr_ctx, lr_index, wr_done, wr_index));
@@ -90,5 +151,19 @@ bind dkd_lsu dkd_lsu_chk #(
     .lr_ctx(u_resv.lr_ctx),
     .lr_index(u_resv.lr_index),
     .wr_done(wr_done),
-    .wr_index(wr_index)
+    .wr_index(wr_index),
+    .ls_wb_retry(ls_wb_retry),
+    .wb_start(wb_start),
+    .wb_ctx(wb_ctx),
+    .ex2_start(ex2_start),
+    .ex2_ctx(ex2_ctx),
+    .wr_valid(wr_valid),
+    .wr_strb(wr_strb),
+    .wr_data(wr_data),
+    .wr_check(wr_check),
+    .wr_drop(wr_drop),
+    .drop_pend(drop_pend_reg),
+    .drop_report(drop_valid && !io_err_set),
+    .rl_ecc_corr(rl_ecc_corr),
+    .rl_ecc_uncorr(rl_ecc_uncorr)
 );

@@ -9,7 +9,9 @@ module dkd_lsu_wait_chk (
     input logic irrevocable,
     input logic rl_req,
     input logic io_req,
-    input logic sc_req
+    input logic sc_req,
+    input logic fault,
+    input logic uncorr
 );
 
   // one waiting operation per context
@@ -27,6 +29,11 @@ module dkd_lsu_wait_chk (
   // completion is a single cycle
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+  // a first read that was uncorrectable ends in a fault, and never reads again
+  a_uncorr_faults :
+  assert property (@(posedge clk) disable iff (!rst_n) done && uncorr |-> fault);
+  a_uncorr_no_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) uncorr && !done |-> !rl_req);
   a_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rl_req, io_req, sc_req}));
 
@@ -43,5 +50,7 @@ bind dkd_lsu_wait dkd_lsu_wait_chk u_lsu_wait_chk (
     .irrevocable(irrevocable),
     .rl_req(rl_req),
     .io_req(io_req),
-    .sc_req(sc_req)
+    .sc_req(sc_req),
+    .fault(fault),
+    .uncorr(kind_uncorr_reg && (state_reg != StIdle))
 );

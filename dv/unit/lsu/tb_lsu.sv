@@ -352,6 +352,89 @@ module tb_lsu;
     endcase
   endfunction
 
+  // d-tcm codewords, encoded from the h-matrix of the interface description:
+  // data bit i has the i-th smallest 7-bit column of weight 3
+  function automatic logic [6:0] check_of(logic [31:0] data);
+    logic [6:0] check = '0;
+    int i = 0;
+    for (int v = 1; v < 128 && i < 32; v++) begin
+      if ($countones(v) == 3) begin
+        if (data[i]) check ^= 7'(v);
+        i++;
+      end
+    end
+    return check;
+  endfunction
+
+  // backdoor: word w sits in bank w[1:0], tile w[14:13], row w[12:2]
+  function automatic int ram_slot(logic [31:0] a);
+    logic [14:0] w = 15'((a - Tcm) >> 2);
+    return int'(w[1:0]) * 4 + int'(w[14:13]);
+  endfunction
+
+  function automatic logic [38:0] ram_peek(logic [31:0] a);
+    logic [14:0] w = 15'((a - Tcm) >> 2);
+    logic [10:0] row = w[12:2];
+    case (ram_slot(a))
+      0: return u_dut.u_dtcm.g_bank[0].g_tile[0].u_ram.mem[row];
+      1: return u_dut.u_dtcm.g_bank[0].g_tile[1].u_ram.mem[row];
+      2: return u_dut.u_dtcm.g_bank[0].g_tile[2].u_ram.mem[row];
+      3: return u_dut.u_dtcm.g_bank[0].g_tile[3].u_ram.mem[row];
+      4: return u_dut.u_dtcm.g_bank[1].g_tile[0].u_ram.mem[row];
+      5: return u_dut.u_dtcm.g_bank[1].g_tile[1].u_ram.mem[row];
+      6: return u_dut.u_dtcm.g_bank[1].g_tile[2].u_ram.mem[row];
+      7: return u_dut.u_dtcm.g_bank[1].g_tile[3].u_ram.mem[row];
+      8: return u_dut.u_dtcm.g_bank[2].g_tile[0].u_ram.mem[row];
+      9: return u_dut.u_dtcm.g_bank[2].g_tile[1].u_ram.mem[row];
+      10: return u_dut.u_dtcm.g_bank[2].g_tile[2].u_ram.mem[row];
+      11: return u_dut.u_dtcm.g_bank[2].g_tile[3].u_ram.mem[row];
+      12: return u_dut.u_dtcm.g_bank[3].g_tile[0].u_ram.mem[row];
+      13: return u_dut.u_dtcm.g_bank[3].g_tile[1].u_ram.mem[row];
+      14: return u_dut.u_dtcm.g_bank[3].g_tile[2].u_ram.mem[row];
+      15: return u_dut.u_dtcm.g_bank[3].g_tile[3].u_ram.mem[row];
+      default: return 'x;
+    endcase
+  endfunction
+
+  function automatic void ram_poke(logic [31:0] a, logic [38:0] code);
+    logic [14:0] w = 15'((a - Tcm) >> 2);
+    logic [10:0] row = w[12:2];
+    case (ram_slot(a))
+      0: u_dut.u_dtcm.g_bank[0].g_tile[0].u_ram.mem[row] = code;
+      1: u_dut.u_dtcm.g_bank[0].g_tile[1].u_ram.mem[row] = code;
+      2: u_dut.u_dtcm.g_bank[0].g_tile[2].u_ram.mem[row] = code;
+      3: u_dut.u_dtcm.g_bank[0].g_tile[3].u_ram.mem[row] = code;
+      4: u_dut.u_dtcm.g_bank[1].g_tile[0].u_ram.mem[row] = code;
+      5: u_dut.u_dtcm.g_bank[1].g_tile[1].u_ram.mem[row] = code;
+      6: u_dut.u_dtcm.g_bank[1].g_tile[2].u_ram.mem[row] = code;
+      7: u_dut.u_dtcm.g_bank[1].g_tile[3].u_ram.mem[row] = code;
+      8: u_dut.u_dtcm.g_bank[2].g_tile[0].u_ram.mem[row] = code;
+      9: u_dut.u_dtcm.g_bank[2].g_tile[1].u_ram.mem[row] = code;
+      10: u_dut.u_dtcm.g_bank[2].g_tile[2].u_ram.mem[row] = code;
+      11: u_dut.u_dtcm.g_bank[2].g_tile[3].u_ram.mem[row] = code;
+      12: u_dut.u_dtcm.g_bank[3].g_tile[0].u_ram.mem[row] = code;
+      13: u_dut.u_dtcm.g_bank[3].g_tile[1].u_ram.mem[row] = code;
+      14: u_dut.u_dtcm.g_bank[3].g_tile[2].u_ram.mem[row] = code;
+      15: u_dut.u_dtcm.g_bank[3].g_tile[3].u_ram.mem[row] = code;
+      default: ;
+    endcase
+  endfunction
+
+  // the stored codeword of a word must be the model's word with its check bits
+  function automatic void check_code(logic [31:0] a);
+    logic [31:0] want = view_word(0, a, 0);
+    logic [38:0] code = ram_peek(a);
+    if (code !== {check_of(want), want})
+      $fatal(1, "d-tcm word %h holds %h, expected data %h with check bits %h", a, code, want,
+             check_of(want));
+  endfunction
+
+  // plant an error: the model's word with the given codeword bits inverted
+  function automatic void plant(logic [31:0] a, logic [38:0] flip);
+    logic [31:0] want = view_word(0, a, 0);
+    ram_poke(a, {check_of(want), want} ^ flip);
+  endfunction
+
   // expected load result at its place in program order
   function automatic logic [31:0] model_load(int c, logic [4:0] op, logic [31:0] a);
     return extract(op, a, view_word(c, a, 1));
@@ -585,7 +668,7 @@ module tb_lsu;
   int unsigned mpu_denials = 0;
 
   task automatic ex(int c, logic [SeqW-1:0] seq, logic [4:0] op, logic [31:0] a,
-                    logic [31:0] wd = 0, bit cmo = 0);
+                    logic [31:0] wd = 0, bit cmo = 0, logic [31:0] flip = 0);
     r_want_fault = fault_of(op, a);
     if (r_want_fault == 0 && mpu_denied(c, op, a, cmo))
       r_want_fault = (!cmo && is_load(op)) ? `DKD_EXC_LOAD_FAULT : `DKD_EXC_STORE_FAULT;
@@ -599,7 +682,7 @@ module tb_lsu;
     ls_imm = 32'h10;
     ls_wdata = wd;
     ls_primary = primary_valid && primary_ctx == 2'(c);
-    r_expect = (!cmo && is_load(op)) ? model_load(c, op, a) : 32'd0;
+    r_expect = (!cmo && is_load(op)) ? extract(op, a, view_word(c, a, 1) ^ flip) : 32'd0;
     @(negedge clk);
     ls_valid = 1'b0;
     if (!ls_ex2_valid) $fatal(1, "no ex2 echo");
@@ -636,7 +719,7 @@ module tb_lsu;
       if (!is_load(op)) $fatal(1, "op %0d done in ex2", op);
       if (r_data !== r_expect)
         $fatal(1, "load %0d at %h: %h, expected %h", op, a, r_data, r_expect);
-      if (op == `DKD_LSU_LR) begin
+      if (op == `DKD_LSU_LR && flip == 0) begin
         resv_valid[c] = 1;
         resv_gran[c]  = a >> 4;
       end
@@ -666,7 +749,7 @@ module tb_lsu;
   endtask
 
   // waiting operation at wb, expected result from the model at its place
-  task automatic go(int c, logic [4:0] op, logic [31:0] a, logic [31:0] wd = 0);
+  task automatic go(int c, logic [4:0] op, logic [31:0] a, logic [31:0] wd = 0, bit bad = 0);
     int unsigned n = 0;
     logic [31:0] want;
     bit want_fault = 0;
@@ -678,7 +761,7 @@ module tb_lsu;
       want = 32'd0;
     end else begin
       want = model_load(c, op, a);
-      want_fault = in_dev(a) && a[31:12] == ErrorPage;
+      want_fault = bad || (in_dev(a) && a[31:12] == ErrorPage);
       if (want_fault) want = 32'd0;
     end
     @(negedge clk);
@@ -700,7 +783,7 @@ module tb_lsu;
       );
     if (want_fault && (ls_wb_cause[c*32+:32] !== `DKD_EXC_LOAD_FAULT || ls_wb_tval[c*32+:32] !== a))
       $fatal(1, "wb fault cause %0d tval %h", ls_wb_cause[c*32+:32], ls_wb_tval[c*32+:32]);
-    if (op == `DKD_LSU_LR) begin
+    if (op == `DKD_LSU_LR && !want_fault) begin
       resv_valid[c] = 1;
       resv_gran[c]  = a >> 4;
     end
@@ -787,6 +870,289 @@ module tb_lsu;
   task automatic expect_wait(string what);
     if (!r_wait || r_done || r_fault)
       $fatal(1, "%s: expected wait, done=%b fault=%b", what, r_done, r_fault);
+  endtask
+
+  // d-tcm error checking
+
+  // a load retried from wb is flagged only where a test expects it
+  bit retry_ok = 0;
+  int unsigned retries = 0;
+  int unsigned rl_corrected = 0;
+  int unsigned rl_uncorrectable = 0;
+  int unsigned buserr_seen[Ctx];
+  logic [31:0] buserr_last[Ctx];
+
+  always @(negedge clk) begin
+    if (rst_n && ls_wb_retry) begin
+      if (!retry_ok) $fatal(1, "load retried from wb without a planted error");
+      retries++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.rl_ecc_corr) rl_corrected++;
+      if (u_dut.rl_ecc_uncorr) rl_uncorrectable++;
+      if (buserr_set) begin
+        buserr_seen[buserr_ctx]++;
+        buserr_last[buserr_ctx] = buserr_addr;
+      end
+    end
+  end
+
+  // the cycle after ex2: the load at wb retries or not, and a retry flushes
+  // the younger operations of its context as the trap logic does
+  task automatic wb_check(int c, logic [SeqW-1:0] seq, bit want);
+    retry_ok = want;
+    @(negedge clk);
+    if (ls_wb_retry !== want) $fatal(1, "ctx %0d load at wb: retry %b, expected %b", c, ls_wb_retry, want);
+    if (want) begin
+      fl_kill_young[c] = 1'b1;
+      fl_seq[c*SeqW+:SeqW] = seq;
+      model_kill(c, 0, seq);
+      @(negedge clk);
+      fl_kill_young[c] = 1'b0;
+    end
+    retry_ok = 0;
+  endtask
+
+  // a trap on the packet
+  task automatic trap(int c);
+    kill(c, 1, 0);
+  endtask
+
+  // the scrub has written back, so that a planted error stays until it is read
+  task automatic scrub_idle();
+    int unsigned n = 0;
+    while (u_dut.u_dtcm.scrub_valid_reg) begin
+      @(negedge clk);
+      if (++n > WaitLimit) $fatal(1, "scrub never wrote back");
+    end
+  endtask
+
+  // rewrite a word whole, which also stores fresh check bits
+  task automatic repair(logic [31:0] a);
+    dma_access(1, a, view_word(0, a, 0), 4'hF);
+    dma_quiet();
+    check_code(a);
+  endtask
+
+  // commit of a packet whose store is dropped at its drain
+  task automatic commit_dropped(int c, logic [SeqW-1:0] seq);
+    @(negedge clk);
+    cm_valid[c] = 1'b1;
+    cm_seq[c*SeqW+:SeqW] = seq;
+    while (pending[c].size() > 0 && pending[c][0].seq == seq) void'(pending[c].pop_front());
+    @(negedge clk);
+    cm_valid[c] = 1'b0;
+  endtask
+
+  // a dropped drain is reported once as a bus error of its context with the
+  // store's address, and the store buffer reads empty only from the report on
+  task automatic expect_drop(int c, logic [31:0] a, int unsigned earlier);
+    int unsigned n = 0;
+    while (buserr_seen[c] == earlier) begin
+      @(negedge clk);
+      if (sb_empty[c] && buserr_seen[c] == earlier) $fatal(1, "store buffer empty before its drop was reported");
+      if (++n > WaitLimit) $fatal(1, "dropped drain of context %0d never reported", c);
+    end
+    if (buserr_last[c] !== a) $fatal(1, "dropped drain reported at %h, expected %h", buserr_last[c], a);
+    repeat (8) @(negedge clk);
+    if (buserr_seen[c] != earlier + 1) $fatal(1, "dropped drain reported %0d times", buserr_seen[c] - earlier);
+    if (!sb_empty[c]) $fatal(1, "store buffer of context %0d not empty after the drop", c);
+  endtask
+
+  localparam logic [38:0] Single = 39'h1;
+  localparam logic [38:0] Double = 39'h3;
+  localparam logic [38:0] CheckSingle = 39'h1 << 35;
+
+  // first read with a correctable or an uncorrectable error, for context c
+  task automatic first_read(int c, logic [31:0] a);
+    logic [31:0] data = $urandom;
+    drain();
+    repair(a);
+
+    // correctable, data bit or check bit: completes from its retry, corrected
+    for (int k = 0; k < 2; k++) begin
+      logic [38:0] flip = k == 0 ? Single << 7 : CheckSingle;
+      plant(a, flip);
+      ex(c, 1, `DKD_LSU_LW, a, 0, 0, flip[31:0]);
+      expect_done("lw with a correctable error");
+      wb_check(c, 1, 1);
+      go(c, `DKD_LSU_LW, a);
+      commit(c, 1);
+    end
+
+    // byte load of a corrected word
+    plant(a, Single << 20);
+    ex(c, 2, `DKD_LSU_LBU, a + 2, 0, 0, 32'h1 << 20);
+    wb_check(c, 2, 1);
+    go(c, `DKD_LSU_LBU, a + 2);
+    commit(c, 2);
+
+    // uncorrectable: precise load fault with the address
+    plant(a, Double);
+    ex(c, 3, `DKD_LSU_LH, a, 0, 0, 32'h3);
+    expect_done("lh with an uncorrectable error in ex2");
+    wb_check(c, 3, 1);
+    go(c, `DKD_LSU_LH, a, 0, 1);
+    trap(c);
+
+    // retry with its own correctable error, then with an uncorrectable one
+    plant(a, Single << 3);
+    ex(c, 4, `DKD_LSU_LW, a, 0, 0, 32'h1 << 3);
+    wb_check(c, 4, 1);
+    scrub_idle();
+    plant(a, Single << 30);
+    go(c, `DKD_LSU_LW, a);
+    commit(c, 4);
+    scrub_idle();
+    plant(a, Single << 3);
+    ex(c, 5, `DKD_LSU_LW, a, 0, 0, 32'h1 << 3);
+    wb_check(c, 5, 1);
+    scrub_idle();
+    plant(a, Double << 8);
+    go(c, `DKD_LSU_LW, a, 0, 1);
+    trap(c);
+    repair(a);
+
+    // a clean word never retries
+    ex(c, 6, `DKD_LSU_SW, a, data);
+    commit(c, 6);
+    drain();
+    check_code(a);
+    ex(c, 7, `DKD_LSU_LW, a);
+    expect_done("lw of a clean word");
+    wb_check(c, 7, 0);
+    commit(c, 7);
+  endtask
+
+  // review case E2: the load takes its store buffer's bytes, whatever the ram word holds
+  task automatic forwarded(int c, logic [31:0] a, logic [38:0] flip);
+    bit bad = flip == Double;
+    drain();
+    ex(c, 1, `DKD_LSU_SW, a, 32'h11);
+    commit(c, 1);
+    drain();
+
+    // full overlap
+    ex(c, 2, `DKD_LSU_SW, a, 32'h22);
+    plant(a, flip);
+    ex(c, 3, `DKD_LSU_LW, a);
+    expect_done("lw forwarded over an error");
+    wb_check(c, 3, 0);
+    ex(c, 4, `DKD_LSU_SB, a + 1, 32'h33);
+    ex(c, 5, `DKD_LSU_LBU, a + 1);
+    expect_done("lbu forwarded over an error");
+    wb_check(c, 5, 0);
+    for (int s = 2; s < 6; s++) commit(c, 4'(s));
+    drain();
+    check_code(a);
+
+    // a byte store into the word with the error, and a load it only partly covers
+    plant(a, flip);
+    ex(c, 6, `DKD_LSU_SB, a + 2, 32'h44);
+    ex(c, 7, `DKD_LSU_LB, a + 2);
+    expect_done("lb forwarded over an error");
+    wb_check(c, 7, 0);
+    ex(c, 8, `DKD_LSU_LW, a);
+    expect_wait("lw partly covered by a byte store");
+    if (bad) begin
+      int unsigned drops = buserr_seen[c];
+      commit_dropped(c, 6);
+      commit(c, 7);
+      expect_drop(c, a + 2, drops);
+      if (ram_peek(a) !== ({check_of(view_word(0, a, 0)), view_word(0, a, 0)} ^ flip))
+        $fatal(1, "dropped drain changed the word at %h", a);
+      go(c, `DKD_LSU_LW, a, 0, 1);
+      trap(c);
+      repair(a);
+    end else begin
+      commit(c, 6);
+      commit(c, 7);
+      go(c, `DKD_LSU_LW, a);
+      commit(c, 8);
+      drain();
+      check_code(a);
+    end
+  endtask
+
+  // a partial drain into a word with an error: merged when correctable,
+  // dropped and reported when not
+  task automatic partial_drain(int c, logic [31:0] a);
+    int unsigned drops;
+    drain();
+    repair(a);
+    plant(a, Single << 12);
+    ex(c, 1, `DKD_LSU_SH, a + 2, 32'hBEEF);
+    commit(c, 1);
+    drain();
+    check_code(a);
+    plant(a, Double << 30);
+    ex(c, 2, `DKD_LSU_SB, a + 3, 32'h5A);
+    ex(c, 3, `DKD_LSU_SW, a + 4, 32'h600D_F00D);
+    drops = buserr_seen[c];
+    commit_dropped(c, 2);
+    commit(c, 3);
+    expect_drop(c, a + 3, drops);
+    drain();
+    check_code(a + 4);
+    ex(c, 4, `DKD_LSU_LW, a, 0, 0, 32'h3 << 30);
+    wb_check(c, 4, 1);
+    go(c, `DKD_LSU_LW, a, 0, 1);
+    trap(c);
+    repair(a);
+  endtask
+
+  // lr.w that needs a correction takes its reservation at the retry
+  task automatic lr_corrected(int c, int other, logic [31:0] a);
+    drain();
+    repair(a);
+
+    // a store of another context before the retry clears nothing
+    plant(a, Single << 9);
+    ex(c, 1, `DKD_LSU_LR, a, 0, 0, 32'h1 << 9);
+    expect_done("lr with a correctable error");
+    wb_check(c, 1, 1);
+    ex(other, 1, `DKD_LSU_SW, a + 4, 32'h1234_0001);
+    commit(other, 1);
+    drain();
+    go(c, `DKD_LSU_LR, a);
+    commit(c, 1);
+    if (!resv_valid[c]) $fatal(1, "model lost the reservation");
+    ex(c, 2, `DKD_LSU_SC, a, 32'h5C01);
+    expect_wait("sc after a corrected lr");
+    go(c, `DKD_LSU_SC, a, 32'h5C01);
+    commit(c, 2);
+    drain();
+    check_code(a);
+
+    // a store between the retry and the commit clears it
+    plant(a, Single << 9);
+    ex(c, 3, `DKD_LSU_LR, a, 0, 0, 32'h1 << 9);
+    wb_check(c, 3, 1);
+    go(c, `DKD_LSU_LR, a);
+    ex(other, 2, `DKD_LSU_SW, a + 8, 32'h1234_0002);
+    commit(other, 2);
+    drain();
+    commit(c, 3);
+    if (resv_valid[c]) $fatal(1, "model kept the reservation");
+    ex(c, 4, `DKD_LSU_SC, a, 32'h5C02);
+    go(c, `DKD_LSU_SC, a, 32'h5C02);
+    commit(c, 4);
+
+    // an uncorrectable lr faults and leaves no reservation
+    plant(a, Double);
+    ex(c, 5, `DKD_LSU_LR, a, 0, 0, 32'h3);
+    wb_check(c, 5, 1);
+    go(c, `DKD_LSU_LR, a, 0, 1);
+    trap(c);
+    repair(a);
+    ex(c, 5, `DKD_LSU_SC, a, 32'h5C03);
+    go(c, `DKD_LSU_SC, a, 32'h5C03);
+    commit(c, 5);
+    drain();
+    check_code(a);
   endtask
 
   // random traffic, one operation per cycle from any context
@@ -1178,6 +1544,8 @@ module tb_lsu;
              race_passes);
     $display("sc beside dma writes: %0d failed after, %0d passed ahead, %0d in the same cycle",
              race_fails, race_passes, race_ties);
+    drain();
+    check_code(Tcm + 32'h200);
     $display("lr and sc done");
 
     // fence waits for the device write response
@@ -1318,6 +1686,39 @@ module tb_lsu;
     if (mpu_denials != 9) $fatal(1, "%0d mpu denials seen, expected 9", mpu_denials);
     $display("mpu denials done");
 
+    // d-tcm read errors on the primary and on secondaries
+    for (int c = 0; c < Ctx; c++) begin
+      buserr_seen[c] = 0;
+      buserr_last[c] = '0;
+    end
+    primary_ctx = 0;
+    first_read(0, Tcm + 32'h780);
+    first_read(1, Tcm + 32'h784);
+    forwarded(0, Tcm + 32'h790, Single);
+    forwarded(0, Tcm + 32'h790, Double);
+    forwarded(2, Tcm + 32'h794, Single << 4);
+    forwarded(2, Tcm + 32'h794, Double);
+    partial_drain(0, Tcm + 32'h7A0);
+    partial_drain(3, Tcm + 32'h7B0);
+    lr_corrected(1, 3, Tcm + 32'h7C0);
+    lr_corrected(0, 2, Tcm + 32'h7D0);
+
+    // with checking off the word is used as read
+    drain();
+    ecc_en = 1'b0;
+    plant(Tcm + 32'h7E0, Single << 5);
+    ex(1, 8, `DKD_LSU_LW, Tcm + 32'h7E0, 0, 0, 32'h1 << 5);
+    expect_done("lw with checking off");
+    wb_check(1, 8, 0);
+    commit(1, 8);
+    ecc_en = 1'b1;
+    repair(Tcm + 32'h7E0);
+    if (rl_corrected == 0 || rl_uncorrectable == 0)
+      $fatal(1, "no retry read with its own error (%0d corrected, %0d uncorrectable)", rl_corrected,
+             rl_uncorrectable);
+    $display("read errors done: %0d loads retried from wb, %0d retries corrected, %0d faulted",
+             retries, rl_corrected, rl_uncorrectable);
+
     // random traffic on the primary and three secondaries, with flushes and dma
     dma_background = 1;
     random_phase(6000, 3);
@@ -1330,6 +1731,7 @@ module tb_lsu;
     check_words(Tcm + 32'h400, 64);
     check_words(Tcm + 32'h600, 2);
     dma_quiet();
+    for (int w = 0; w < 512; w++) check_code(Tcm + w * 4);
     if (random_waits == 0 || random_kills == 0 || dma_checks == 0)
       $fatal(1, "random traffic missed waits, flushes or dma reads");
     $display("random loads %0d, of them waited %0d, flushes %0d, dma reads %0d", random_loads,
