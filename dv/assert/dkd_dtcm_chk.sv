@@ -1,7 +1,9 @@
 module dkd_dtcm_chk #(
     parameter int CTX = 4,
     parameter int BANKS = 4,
-    parameter int WORD_W = 15
+    parameter int WORD_W = 15,
+    parameter int INDEX_W = 13,
+    parameter int CODE_W = 39
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -40,7 +42,28 @@ module dkd_dtcm_chk #(
     input logic [       BANKS-1:0] grant_ld,
     input logic [       BANKS-1:0] grant_rl,
     input logic [       BANKS-1:0] grant_dma,
-    input logic [   BANKS*CTX-1:0] grant_wr
+    input logic [   BANKS*CTX-1:0] grant_wr,
+    input logic [       BANKS-1:0] grant_scrub,
+    input logic [       BANKS-1:0] ram_en,
+    input logic [ BANKS*INDEX_W-1:0] ram_addr,
+    input logic [ BANKS*CODE_W-1:0] ram_wdata,
+    input logic [         CTX-1:0] wr_want,
+    input logic [         CTX-1:0] wr_full,
+    input logic [         CTX-1:0] wr_drop,
+    input logic                    dma_want,
+    input logic                    dma_full,
+    input logic                    dma_finish_drop,
+    input logic                    dtcm_dma_rerr,
+    input logic                    dtcm_dma_werr,
+    input logic                    scrub_valid,
+    input logic [             1:0] scrub_bank,
+    input logic [     INDEX_W-1:0] scrub_index,
+    input logic [      CODE_W-1:0] scrub_code,
+    input logic                    inject_arm,
+    input logic [       BANKS-1:0] inject_take,
+    input logic                    inject_done,
+    input logic                    walk_start,
+    input logic                    walk_busy
 );
 
   // one access per bank and cycle
@@ -51,9 +74,9 @@ module dkd_dtcm_chk #(
     ));
   end
 
-  // the primary load never waits
+  // the primary load waits only for the walk
   a_primary_load :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_valid && ld_primary |-> ld_gnt);
+  assert property (@(posedge clk) disable iff (!rst_n) ld_valid && ld_primary && !walk_busy |-> ld_gnt);
 
   // the primary drain waits only for the primary's own loads
   wire [1:0] pd_bank = wr_addr[primary_ctx*WORD_W+:2];
@@ -61,7 +84,7 @@ module dkd_dtcm_chk #(
                     (rl_valid && rl_primary && rl_bank == pd_bank);
   a_primary_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      primary_valid && wr_valid[primary_ctx] && !pd_blocked |-> wr_granted[primary_ctx]);
+      primary_valid && wr_want[primary_ctx] && !pd_blocked && !walk_busy |-> wr_granted[primary_ctx]);
 
   // dma access in the request register
   logic [1:0] dma_bank;
@@ -78,7 +101,8 @@ module dkd_dtcm_chk #(
   a_dma_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) grant_dma != '0 |-> dma_valid && dma_in_bank);
   a_dma_finish :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_finish == (dma_read_done || dma_write_done));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_finish == (dma_read_done || dma_write_done || dma_finish_drop));
 
   // the skid register only fills behind a waiting request register
   a_skid_behind :
@@ -89,9 +113,10 @@ module dkd_dtcm_chk #(
   wire dma_primary_busy = (ld_valid && ld_primary && ld_bank == dma_bank) ||
                           (rl_valid && rl_primary && rl_bank == dma_bank) ||
                           (primary_valid && wr_valid[primary_ctx] && pd_bank == dma_bank);
-  wire dma_lost = dma_valid && !dma_in_bank && !dma_primary_busy;
+  wire dma_lost = dma_want && !dma_in_bank && !dma_primary_busy && !walk_busy;
   a_dma_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_lost ##1 dma_lost |=> !dma_lost);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_lost ##1 dma_lost ##1 dma_lost |=> !dma_lost);
 
   // dma restarts a secondary read-modify-write at most once
   for (genvar c = 0; c < CTX; c++) begin : g_restart
@@ -153,6 +178,129 @@ module dkd_dtcm_chk #(
   ));
   a_dma_answer_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(dtcm_dma_rvalid && dtcm_dma_wdone));
+  a_dma_rerr :
+  assert property (@(posedge clk) disable iff (!rst_n) dtcm_dma_rerr |-> dtcm_dma_rvalid);
+  a_dma_werr :
+  assert property (@(posedge clk) disable iff (!rst_n) dtcm_dma_werr |-> dtcm_dma_wdone);
+  a_drop_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_drop & ~wr_done) == '0);
+
+  // word of each bank access
+  function automatic logic [WORD_W-1:0] bank_word(int k);
+    return {ram_addr[k*INDEX_W+:INDEX_W], 2'(k)};
+  endfunction
+
+  // stores: ram writes other than scrubs
+  wire [BANKS-1:0] store = ram_we & ~grant_scrub;
+
+  // read-modify-write order, kept apart from the design's own state: a
+  // partial write goes to the ram only from a read at least two cycles old
+  // after which no other store and no walk reached its word
+  for (genvar c = 0; c < CTX; c++) begin : g_order
+    wire [1:0] bank = wr_addr[c*WORD_W+:2];
+    wire [WORD_W-1:0] word = wr_addr[c*WORD_W+:WORD_W];
+    wire read_now = grant_wr[bank*CTX+c] && !ram_we[bank];
+    wire write_now = grant_wr[bank*CTX+c] && ram_we[bank];
+    logic read_ok;
+    logic [1:0] age;
+    logic [WORD_W-1:0] read_word;
+    logic other_store;
+    always_comb begin
+      other_store = 1'b0;
+      for (int k = 0; k < BANKS; k++)
+        if (store[k] && bank_word(k) == read_word && !grant_wr[k*CTX+c]) other_store = 1'b1;
+    end
+    always_ff @(posedge clk) begin
+      if (!rst_n || !wr_valid[c] || wr_done[c] || walk_busy) begin
+        read_ok <= 1'b0;
+      end else if (read_now) begin
+        read_ok <= 1'b1;
+        read_word <= word;
+        age <= 2'd0;
+      end else begin
+        if (other_store) read_ok <= 1'b0;
+        if (age != 2'd3) age <= age + 2'd1;
+      end
+    end
+    a_rmw_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_now && !wr_full[c] |-> read_ok && read_word == word && age >= 2'd1);
+    a_drop_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_drop[c] |-> read_ok && read_word == word && age >= 2'd1);
+  end
+
+  logic dma_read_ok;
+  logic [1:0] dma_age;
+  logic [WORD_W-1:0] dma_word;
+  logic dma_other_store;
+  always_comb begin
+    dma_other_store = 1'b0;
+    for (int k = 0; k < BANKS; k++)
+      if (store[k] && bank_word(k) == {dma_index, dma_bank} && !grant_dma[k]) dma_other_store = 1'b1;
+  end
+  always_ff @(posedge clk) begin
+    if (!rst_n || dma_finish || walk_busy) begin
+      dma_read_ok <= 1'b0;
+    end else if (dma_in_bank && !dma_write_done) begin
+      dma_read_ok <= 1'b1;
+      dma_age <= 2'd0;
+    end else begin
+      if (dma_other_store) dma_read_ok <= 1'b0;
+      if (dma_age != 2'd3) dma_age <= dma_age + 2'd1;
+    end
+  end
+  a_dma_rmw_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_write_done && !dma_full |-> dma_read_ok && dma_age >= 2'd1);
+  a_dma_drop_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_finish_drop |-> dma_read_ok && dma_age >= 2'd1);
+
+  // the scrub: never written after a store reached its word, never a dma
+  // write for the reservations, never injected
+  logic scrub_stale;
+  wire scrub_store = store[scrub_bank] && ram_addr[scrub_bank*INDEX_W+:INDEX_W] == scrub_index;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_valid) scrub_stale <= 1'b0;
+    else if (scrub_store) scrub_stale <= 1'b1;
+  end
+  a_scrub_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_scrub != '0 |-> !scrub_stale);
+  a_scrub_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_store |=> !scrub_valid);
+  a_scrub_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_scrub != '0 |-> grant_scrub == (BANKS'(1) << scrub_bank) && scrub_valid &&
+      ram_we[scrub_bank] && ram_addr[scrub_bank*INDEX_W+:INDEX_W] == scrub_index &&
+      ram_wdata[scrub_bank*CODE_W+:CODE_W] == scrub_code);
+  a_scrub_not_dma :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_scrub & grant_dma) == '0);
+  a_scrub_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid && $past(scrub_valid) && $past(rst_n) |-> $stable(scrub_code) && $stable(
+      scrub_index) && $stable(scrub_bank));
+
+  // injection: one write, never a scrub, only while armed
+  a_inject_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inject_take));
+  a_inject_store :
+  assert property (@(posedge clk) disable iff (!rst_n) (inject_take & ~store) == '0);
+  a_inject_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_take != '0 |-> inject_arm);
+  a_inject_done :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_done |-> $past(inject_take != '0));
+  a_inject_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_take != '0 |-> ((inject_take - 1'b1) & store) == '0);
+
+  // the walk: nothing else reaches a bank, and it runs for 2048 cycles
+  a_walk_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_busy |-> ram_en == '0 && wr_done == '0 && !dtcm_dma_rvalid && grant_scrub == '0);
+  a_walk_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !walk_busy && walk_start |=> walk_busy [* 2048] ##1 !walk_busy);
 
   // a read-modify-write loses its read word to another writer and reads again
   c_rmw_restart :
@@ -161,13 +309,23 @@ module dkd_dtcm_chk #(
   // the port takes a word while the request register waits for its bank
   c_dma_skid_full :
   cover property (@(posedge clk) disable iff (!rst_n) skid_valid);
+  c_scrub_write :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_scrub != '0);
+  c_scrub_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_valid && scrub_store);
+  c_drain_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_drop != '0);
+  c_dma_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) dma_finish_drop);
 
 endmodule
 
 bind dkd_dtcm dkd_dtcm_chk #(
     .CTX(Ctx),
     .BANKS(Banks),
-    .WORD_W(WordW)
+    .WORD_W(WordW),
+    .INDEX_W(IndexW),
+    .CODE_W(CodeW)
 ) u_dtcm_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -206,5 +364,26 @@ bind dkd_dtcm dkd_dtcm_chk #(
     .grant_ld(grant_ld),
     .grant_rl(grant_rl),
     .grant_dma(grant_dma),
-    .grant_wr(grant_wr)
+    .grant_wr(grant_wr),
+    .grant_scrub(grant_scrub),
+    .ram_en(ram_en),
+    .ram_addr(ram_addr),
+    .ram_wdata(ram_wdata),
+    .wr_want(wr_want),
+    .wr_full(wr_full),
+    .wr_drop(wr_drop),
+    .dma_want(dma_want),
+    .dma_full(dma_full_reg),
+    .dma_finish_drop(dma_finish_drop),
+    .dtcm_dma_rerr(dtcm_dma_rerr),
+    .dtcm_dma_werr(dtcm_dma_werr),
+    .scrub_valid(scrub_valid_reg),
+    .scrub_bank(scrub_bank_reg),
+    .scrub_index(scrub_index_reg),
+    .scrub_code(scrub_code_reg),
+    .inject_arm(inject_arm),
+    .inject_take(inject_take),
+    .inject_done(inject_done),
+    .walk_start(walk_start),
+    .walk_busy(walk_busy_reg)
 );

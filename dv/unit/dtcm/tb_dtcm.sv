@@ -24,6 +24,7 @@ module tb_dtcm;
   // its first cycle to its wr_done as wr_wait counts them.
   localparam int SkidDrainLimit = 4 * 2 * SkidDrainers;
   localparam int DmaStreamLimit = 12;
+  localparam int DmaLossLimit = 3;
   localparam int DmaOutstanding = 3;
   localparam int WatchdogCycles = 400000;
 
@@ -132,8 +133,9 @@ module tb_dtcm;
       .ecc_addr       (ecc_addr)
   );
 
-  // behavioural memory, written in the cycle a write is performed
-  logic [31:0] model[logic [WordW-1:0]];
+  // behavioural memory of codewords, planted errors included, written in the
+  // cycle a write is performed
+  logic [38:0] model[logic [WordW-1:0]];
 
   // hot words in every bank, including the top of the range
   int unsigned index_table[HotIndex] = '{0, 1, 2, 3, 100, 4096, 8190, 8191};
@@ -196,11 +198,6 @@ module tb_dtcm;
     endcase
   endfunction
 
-  function automatic logic [31:0] ram_word(logic [WordW-1:0] a);
-    logic [38:0] code = ram_code(a);
-    return code[31:0];
-  endfunction
-
   // hsiao (39,32): data bit i has the i-th smallest 7-bit column of weight 3
   function automatic logic [6:0] column(int unsigned i);
     int unsigned n = 0;
@@ -225,6 +222,39 @@ module tb_dtcm;
   always_comb
     for (int c = 0; c < Ctx; c++) wr_check[c*7+:7] = check_of(wr_data[c*32+:32]);
 
+  function automatic logic [38:0] encode(logic [31:0] data);
+    return {check_of(data), data};
+  endfunction
+
+  // 0: no error, 1: correctable, 2: uncorrectable
+  function automatic int error_kind(logic [38:0] code);
+    logic [6:0] syndrome = code[38:32] ^ check_of(code[31:0]);
+    if (syndrome == 0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    for (int i = 0; i < 32; i++) if (syndrome == columns[i]) return 1;
+    return 2;
+  endfunction
+
+  function automatic logic [31:0] corrected(logic [38:0] code);
+    logic [6:0] syndrome = code[38:32] ^ check_of(code[31:0]);
+    logic [31:0] data = code[31:0];
+    for (int i = 0; i < 32; i++) if (syndrome == columns[i]) data[i] = ~data[i];
+    return data;
+  endfunction
+
+  // data as a reader gets it with the current checking enable
+  function automatic logic [31:0] read_value(logic [38:0] code);
+    return ecc_en ? corrected(code) : code[31:0];
+  endfunction
+
+  function automatic bit seen_corr(logic [38:0] code);
+    return ecc_en && error_kind(code) == 1;
+  endfunction
+
+  function automatic bit seen_uncorr(logic [38:0] code);
+    return ecc_en && error_kind(code) == 2;
+  endfunction
+
   // dma accesses accepted and not yet answered, oldest first
   typedef struct {
     bit we;
@@ -233,6 +263,8 @@ module tb_dtcm;
     logic [3:0] strb;
     int unsigned accepted;
     bit free_bank;
+    bit inject;
+    bit inject_double;
   } dma_access_t;
   dma_access_t dma_queue[$];
 
@@ -259,9 +291,10 @@ module tb_dtcm;
 
   // expectations
   bit ld_expect = 0;
-  logic [31:0] ld_expect_data;
+  logic [38:0] ld_expect_code;
   bit rl_expect = 0;
-  logic [31:0] rl_expect_data;
+  logic [38:0] rl_expect_code;
+  int unsigned wr_read_cycle[Ctx];
   int unsigned wr_wait[Ctx];
   int unsigned wr_free[Ctx];
   int unsigned dma_wait;
@@ -277,6 +310,7 @@ module tb_dtcm;
   bit check_skid_turn = 0;
   int unsigned skid_drain_worst = 0;
   int unsigned dma_blocked = 0;
+  int unsigned dma_blocked_worst = 0;
   int unsigned dma_over_loads = 0;
   bit check_dma_stream = 0;
   bit rst_n_last = 0;
@@ -288,10 +322,56 @@ module tb_dtcm;
   int unsigned skid_full_cycles = 0;
   int unsigned dma_most_outstanding = 0;
 
-  function automatic logic [31:0] model_read(logic [WordW-1:0] a);
+  function automatic logic [38:0] model_read(logic [WordW-1:0] a);
     if (!model.exists(a)) $fatal(1, "model read of an uninitialised word %h", a);
     return model[a];
   endfunction
+
+  // writes of the last cycle, compared with the rams once they have landed
+  logic [WordW-1:0] landed[$];
+  logic [WordW-1:0] landing[$];
+
+  // injection
+  bit inject_pending = 0;
+  int unsigned inject_expect_done = '1;
+  int unsigned injections_drain = 0;
+  int unsigned injections_dma = 0;
+  int unsigned injections_double = 0;
+
+  // bank reads of earlier cycles for the report, [0] the newest
+  typedef struct {
+    int unsigned corr;
+    bit uncorr;
+    logic [WordW-1:0] uncorr_addr[$];
+    logic [WordW-1:0] any_addr[$];
+  } report_t;
+  report_t reports[$];
+
+  // error cases reached
+  int unsigned ld_corr_seen = 0;
+  int unsigned ld_uncorr_seen = 0;
+  int unsigned rl_corr_seen = 0;
+  int unsigned rl_uncorr_seen = 0;
+  int unsigned drain_corr_merges = 0;
+  int unsigned drain_drops = 0;
+  int unsigned dma_rd_corr = 0;
+  int unsigned dma_rd_err = 0;
+  int unsigned dma_wr_corr = 0;
+  int unsigned dma_wr_err = 0;
+  int unsigned scrub_writes = 0;
+  int unsigned scrub_cancels = 0;
+  int unsigned scrub_refused = 0;
+  int unsigned report_multi = 0;
+  int unsigned walks_done = 0;
+  int unsigned walk_waiters = 0;
+
+  // walk rows written so far
+  int unsigned walk_rows = 0;
+  bit walk_last = 0;
+
+  task automatic walk_apply(int unsigned rows);
+    foreach (model[a]) if (a[12:2] < rows) model[a] = '0;
+  endtask
 
   // the answer of the oldest dma access. A read is compared with the model
   // before this cycle's writes, which is the word the bank held when the
@@ -302,6 +382,8 @@ module tb_dtcm;
     int unsigned need;
     string kind;
     if (dma_rvalid && dma_wdone) $fatal(1, "dma rvalid and wdone in the same cycle");
+    if (dma_rerr && !dma_rvalid) $fatal(1, "dma rerr without rvalid");
+    if (dma_werr && !dma_wdone) $fatal(1, "dma werr without wdone");
     if (bank_write_last && !dma_wdone) $fatal(1, "dma write in its bank without a wdone");
     if (!dma_rvalid && !dma_wdone) return;
     if (dma_queue.size() == 0) $fatal(1, "dma answer without an outstanding access");
@@ -311,7 +393,7 @@ module tb_dtcm;
       $fatal(1, "dma answer %b%b for the oldest access, a %s of %h (rvalid, wdone)", dma_rvalid,
              dma_wdone, kind, head.addr);
     latency = cycle - head.accepted;
-    need = (head.we && head.strb != 4'hF) ? 3 : 2;
+    need = (head.we && head.strb != 4'hF) ? 4 : 2;
     if (latency < need)
       $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected", kind,
              head.addr, latency, need);
@@ -319,17 +401,37 @@ module tb_dtcm;
       $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected 2", head.addr,
              latency);
     if (head.we) begin
-      if (!bank_write_last || bank_index_last != head.addr[WordW-1:2])
-        $fatal(1, "dma wdone of %h without its write in the bank one cycle earlier", head.addr);
-      model[head.addr] = head.strb == 4'hF ? head.data : merge(model_read(head.addr), head.data, head.strb);
-      if (ram_word(head.addr) !== model[head.addr])
-        $fatal(1, "dma wdone of %h while its bank holds %h, expected %h", head.addr,
-               ram_word(head.addr), model[head.addr]);
+      bit drop;
+      drop = 0;
+      if (head.strb != 4'hF) drop = seen_uncorr(model_read(head.addr));
+      if (dma_werr !== drop)
+        $fatal(1, "dma werr %b for the write of %h over %h, expected %b", dma_werr, head.addr,
+               model_read(head.addr), drop);
+      if (drop) begin
+        if (bank_write_last) $fatal(1, "dma write of %h in its bank after an uncorrectable read",
+                                    head.addr);
+        dma_wr_err++;
+      end else begin
+        if (!bank_write_last || bank_index_last != head.addr[WordW-1:2])
+          $fatal(1, "dma wdone of %h without its write in the bank one cycle earlier", head.addr);
+        if (head.strb != 4'hF) if (seen_corr(model_read(head.addr))) dma_wr_corr++;
+        if (head.strb == 4'hF) model[head.addr] = encode(head.data);
+        else model[head.addr] = encode(merge(read_value(model_read(head.addr)), head.data, head.strb));
+        if (head.inject) model[head.addr] ^= {37'd0, head.inject_double, 1'b1};
+        if (ram_code(head.addr) !== model[head.addr])
+          $fatal(1, "dma wdone of %h while its bank holds %h, expected %h", head.addr,
+                 ram_code(head.addr), model[head.addr]);
+      end
       if (head.strb != 4'hF) dma_partials++;
       dma_writes++;
     end else begin
-      if (dma_rdata !== model_read(head.addr))
-        $fatal(1, "dma data %h of %h, expected %h", dma_rdata, head.addr, model_read(head.addr));
+      logic [38:0] code;
+      code = model_read(head.addr);
+      if (dma_rdata !== read_value(code) || dma_rerr !== seen_uncorr(code))
+        $fatal(1, "dma data %h rerr %b of %h, expected %h rerr %b", dma_rdata, dma_rerr, head.addr,
+               read_value(code), seen_uncorr(code));
+      if (seen_corr(code)) dma_rd_corr++;
+      if (seen_uncorr(code)) dma_rd_err++;
       dma_reads++;
     end
     checks++;
@@ -352,43 +454,148 @@ module tb_dtcm;
     bank_write_last = dma_bank_write;
     bank_index_last = dma_bank_index;
 
+    // writes of the cycle before last have landed in the rams
+    foreach (landed[i])
+      if (ram_code(landed[i]) !== model_read(landed[i]))
+        $fatal(1, "word %h holds %h, expected %h", landed[i], ram_code(landed[i]),
+               model_read(landed[i]));
+    landed = landing;
+    landing.delete();
+
+    // walk, one row of every tile a cycle
+    if (walk_busy) begin
+      foreach (model[a]) if (a[12:2] == 11'(walk_rows)) model[a] = '0;
+      walk_rows++;
+      if (ld_gnt || rl_gnt || wr_done != '0 || dma_bank_write || u_dut.ram_en != '0)
+        $fatal(1, "bank access during the walk");
+      if (dma_queue.size() != 0) walk_waiters++;
+    end else if (walk_last) begin
+      if (rst_n && walk_rows != 2048) $fatal(1, "walk ended after %0d rows", walk_rows);
+      if (walk_rows == 2048) walks_done++;
+      walk_rows = 0;
+    end
+    walk_last = walk_busy;
+
+    // scrub writes carry the corrected value of the word as it is now
+    for (int k = 0; k < Banks; k++) begin
+      if (rst_n && u_dut.grant_scrub[k]) begin
+        logic [WordW-1:0] a;
+        logic [38:0] code;
+        a = {u_dut.scrub_index_reg, 2'(k)};
+        code = model_read(a);
+        if (error_kind(code) != 1)
+          $fatal(1, "scrub of word %h, which holds %h without a correctable error", a, code);
+        model[a] = encode(corrected(code));
+        landing.push_back(a);
+        scrub_writes++;
+      end
+    end
+    if (u_dut.scrub_valid_reg && !u_dut.grant_scrub[u_dut.scrub_bank_reg] &&
+        u_dut.bank_store[u_dut.scrub_bank_reg] &&
+        u_dut.ram_addr[u_dut.scrub_bank_reg*13+:13] == u_dut.scrub_index_reg)
+      scrub_cancels++;
+
+    // the report of the reads two cycles earlier
     if (rst_n) begin
-      // read data one cycle after the grant
-      if (ld_expect) begin
-        if (ld_rdata !== ld_expect_data)
-          $fatal(1, "load data %h, expected %h", ld_rdata, ld_expect_data);
+      report_t entry;
+      entry.corr = 0;
+      entry.uncorr = 0;
+      for (int k = 0; k < Banks; k++) begin
+        if (u_dut.ram_en[k] && !u_dut.ram_we[k]) begin
+          logic [WordW-1:0] a;
+          a = {u_dut.ram_addr[k*13+:13], 2'(k)};
+          if (seen_corr(model_read(a))) begin
+            entry.corr++;
+            entry.any_addr.push_back(a);
+          end
+          if (seen_uncorr(model_read(a))) begin
+            entry.uncorr = 1;
+            entry.uncorr_addr.push_back(a);
+            entry.any_addr.push_back(a);
+          end
+        end
+      end
+      if (entry.corr > 1 || (entry.corr != 0 && entry.uncorr)) report_multi++;
+      if (reports.size() == 2) begin
+        report_t due;
+        due = reports.pop_back();
+        if (ecc_corr_count != 3'(due.corr) || ecc_uncorr != due.uncorr)
+          $fatal(1, "report %0d corrected, uncorrectable %b, expected %0d and %b", ecc_corr_count,
+                 ecc_uncorr, due.corr, due.uncorr);
+        if (due.uncorr && !(ecc_addr inside {due.uncorr_addr}))
+          $fatal(1, "report address %h is not an uncorrectable word read", ecc_addr);
+        if (!due.uncorr && due.corr != 0 && !(ecc_addr inside {due.any_addr}))
+          $fatal(1, "report address %h is not a corrected word read", ecc_addr);
         checks++;
       end
-      if (rl_expect) begin
-        if (rl_rdata !== rl_expect_data)
-          $fatal(1, "retry data %h, expected %h", rl_rdata, rl_expect_data);
+      reports.push_front(entry);
+    end else begin
+      reports.delete();
+    end
+
+    // injection expected one cycle after the write that took it
+    if (rst_n && inject_done !== (inject_expect_done == cycle))
+      $fatal(1, "inject_done %b, expected %b", inject_done, inject_expect_done == cycle);
+
+    if (rst_n) begin
+      int inject_bank;
+      inject_bank = Banks;
+
+      // read data one cycle after the grant
+      if (ld_expect) begin
+        if (ld_rdata !== ld_expect_code[31:0] || ld_rdata_fixed !== read_value(ld_expect_code) ||
+            ld_ecc_corr !== seen_corr(ld_expect_code) || ld_ecc_uncorr !== seen_uncorr(ld_expect_code))
+          $fatal(1, "load data %h fixed %h flags %b%b, word %h", ld_rdata, ld_rdata_fixed,
+                 ld_ecc_corr, ld_ecc_uncorr, ld_expect_code);
+        if (seen_corr(ld_expect_code)) ld_corr_seen++;
+        if (seen_uncorr(ld_expect_code)) ld_uncorr_seen++;
         checks++;
+      end else if (ld_ecc_corr || ld_ecc_uncorr) begin
+        $fatal(1, "load error flags without a load");
+      end
+      if (rl_expect) begin
+        if (rl_rdata !== rl_expect_code[31:0] || rl_rdata_fixed !== read_value(rl_expect_code) ||
+            rl_ecc_corr !== seen_corr(rl_expect_code) || rl_ecc_uncorr !== seen_uncorr(rl_expect_code))
+          $fatal(1, "retry data %h fixed %h flags %b%b, word %h", rl_rdata, rl_rdata_fixed,
+                 rl_ecc_corr, rl_ecc_uncorr, rl_expect_code);
+        if (seen_corr(rl_expect_code)) rl_corr_seen++;
+        if (seen_uncorr(rl_expect_code)) rl_uncorr_seen++;
+        checks++;
+      end else if (rl_ecc_corr || rl_ecc_uncorr) begin
+        $fatal(1, "retry error flags without a retry");
       end
 
       // reads sample the model before this cycle's writes
       ld_expect = ld_valid && ld_gnt;
-      if (ld_expect) ld_expect_data = model_read(ld_addr);
+      if (ld_expect) ld_expect_code = model_read(ld_addr);
       rl_expect = rl_valid && rl_gnt;
-      if (rl_expect) rl_expect_data = model_read(rl_addr);
+      if (rl_expect) rl_expect_code = model_read(rl_addr);
 
-      // the primary load always gets its bank
-      if (ld_valid && ld_primary && !ld_gnt) $fatal(1, "primary load lost its bank");
+      // the primary load always gets its bank, except during the walk
+      if (ld_valid && ld_primary && !ld_gnt && !walk_busy) $fatal(1, "primary load lost its bank");
       if (ld_valid && !ld_primary && !ld_gnt) secondary_load_losses++;
 
-      // the primary drain waits only for the primary load
+      // the primary drain waits only for the primary load. A partial one reads
+      // in its first free cycle and writes in the first free cycle at least two
+      // cycles after that
       for (int c = 0; c < Ctx; c++) begin
         if (wr_done[c] && !wr_valid[c]) $fatal(1, "drain %0d done without a request", c);
-        if (wr_valid[c] && primary_valid && primary_ctx == 2'(c)) begin
+        if (wr_drop[c] && !wr_done[c]) $fatal(1, "drain %0d drop without done", c);
+        if (wr_valid[c] && primary_valid && primary_ctx == 2'(c) && !walk_busy) begin
           bit blocked;
-          int unsigned need;
+          bit due;
           blocked = (ld_valid && ld_primary && bank_of(ld_addr) == bank_of(wr_addr[c*WordW+:WordW]))
               || (rl_valid && rl_primary && bank_of(rl_addr) == bank_of(wr_addr[c*WordW+:WordW]));
-          need = (wr_strb[c*4+:4] == 4'hF) ? 1 : 2;
+          if (wr_strb[c*4+:4] == 4'hF) due = !blocked;
+          else if (wr_free[c] == 0) due = 0;
+          else if (wr_drop[c]) due = cycle >= wr_read_cycle[c] + 2;
+          else due = !blocked && cycle >= wr_read_cycle[c] + 2;
+          if (!blocked && wr_free[c] == 0) wr_read_cycle[c] = cycle;
           if (!blocked) wr_free[c]++;
-          if (wr_done[c] && wr_free[c] != need)
-            $fatal(1, "primary drain done after %0d free cycles, expected %0d", wr_free[c], need);
-          if (!wr_done[c] && !blocked && wr_free[c] >= need)
-            $fatal(1, "primary drain delayed by a lower-priority access");
+          if (wr_done[c] && !due)
+            $fatal(1, "primary drain %0d done before it was due", c);
+          if (!wr_done[c] && due)
+            $fatal(1, "primary drain %0d delayed by a lower-priority access", c);
         end
       end
 
@@ -407,13 +614,53 @@ module tb_dtcm;
         end
         if (wr_valid[c] && wr_done[c]) begin
           logic [WordW-1:0] a;
+          logic [38:0] code;
+          bit partial;
           a = wr_addr[c*WordW+:WordW];
-          model[a] = merge(model_read(a), wr_data[c*32+:32], wr_strb[c*4+:4]);
-          if (wr_strb[c*4+:4] != 4'hF) sub_word_drains++;
+          partial = wr_strb[c*4+:4] != 4'hF;
+          code = '0;
+          if (partial) code = model_read(a);
+          if (wr_drop[c] !== (partial && seen_uncorr(code)))
+            $fatal(1, "drain %0d drop %b on word %h holding %h", c, wr_drop[c], a, code);
+          if (!wr_drop[c]) begin
+            if (partial && seen_corr(code)) drain_corr_merges++;
+            model[a] = encode(partial ? merge(read_value(code), wr_data[c*32+:32], wr_strb[c*4+:4])
+                                      : wr_data[c*32+:32]);
+            landing.push_back(a);
+            if (inject_pending && bank_of(a) < inject_bank) inject_bank = bank_of(a);
+          end else begin
+            drain_drops++;
+          end
+          if (partial) sub_word_drains++;
           wr_active[c] = 1'b0;
           wr_wait[c]   = 0;
           wr_free[c]   = 0;
         end
+      end
+
+      // the dma write in its bank, the oldest access
+      if (dma_bank_write && inject_pending && bank_of(dma_queue[0].addr) < inject_bank)
+        inject_bank = bank_of(dma_queue[0].addr);
+
+      // the lowest bank written takes the injection
+      if (inject_bank < Banks) begin
+        bit taken_by_dma;
+        taken_by_dma = dma_bank_write && bank_of(dma_queue[0].addr) == 2'(inject_bank);
+        if (taken_by_dma) begin
+          dma_queue[0].inject = 1;
+          dma_queue[0].inject_double = inject_double;
+          injections_dma++;
+        end else begin
+          foreach (landing[i]) begin
+            if (bank_of(landing[i]) == 2'(inject_bank)) begin
+              model[landing[i]] ^= {37'd0, inject_double, 1'b1};
+            end
+          end
+          injections_drain++;
+        end
+        if (inject_double) injections_double++;
+        inject_pending = 0;
+        inject_expect_done = cycle + 1;
       end
 
       // the port accepts whenever fewer than two accesses wait to be
@@ -427,7 +674,7 @@ module tb_dtcm;
         if (dma_port_wait > max_wait_limit) $fatal(1, "dma port blocked for %0d cycles", dma_port_wait);
       end
       if (dma_req && dma_gnt) begin
-        dma_queue.push_back('{dma_we, dma_addr, dma_wdata, dma_wstrb, cycle, check_dma_stream});
+        dma_queue.push_back('{dma_we, dma_addr, dma_wdata, dma_wstrb, cycle, check_dma_stream, 0, 0});
         if (dma_queue.size() + (dma_rvalid || dma_wdone) > dma_most_outstanding)
           dma_most_outstanding = dma_queue.size() + (dma_rvalid || dma_wdone);
         dma_active = 1'b0;
@@ -442,10 +689,13 @@ module tb_dtcm;
       if (u_dut.dma_finish) dma_wait = 0;
 
       // a full-word dma access waits at most one cycle behind the secondaries,
-      // and one more behind a restarted read-modify-write of its word
+      // and two more behind a restarted read-modify-write of its word (the
+      // cycle after its read and its write)
       if (check_dma_turn && u_dut.dma_valid_reg && u_dut.grant_dma == '0) begin
         dma_blocked++;
-        if (dma_blocked > 2) $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
+        if (dma_blocked > dma_blocked_worst) dma_blocked_worst = dma_blocked;
+        if (dma_blocked > DmaLossLimit)
+          $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
       end else begin
         dma_blocked = 0;
       end
