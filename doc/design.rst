@@ -360,6 +360,62 @@ program therefore never inherits a reservation it did not take. A debug halt,
 resume or step keeps the reservation, so that a debugger can step through an
 LR.W and SC.W pair.
 
+The store buffer keeps the check bits of each entry. They are encoded from the
+store's byte lanes when the store enters its entry in EX2, and SC.W keeps its
+own in its WB record, so the drain port and the SC.W write present registered
+check bits and no encoder sits between them and the D-TCM macros. The D-TCM
+uses them when all four strobes are set and otherwise encodes the merged word
+of its read-modify-write.
+
+A D-TCM load decodes its word beside the data path. Its raw word is used in
+EX2 as before, so an error-free load keeps its two-cycle load-to-use, and the
+error flags of the read are registered into WB. A load that read at least one
+byte from the bank and found an error is then turned into a wait at WB
+(``ls_wb_retry``): its packet does not commit, its destination is not written,
+and the younger packets of its context are flushed, exactly as for a load that
+lost its bank. A correctable error retries the load, which completes with the
+corrected word of its retry read. An uncorrectable one completes its wait with
+a load access fault (cause 5, ``mtval`` the load address) through the path of
+a device read error, once ``ls_wb_go`` allows it. A retry read decodes in the
+same way, so a retry with a correctable error completes with corrected data and
+one with an uncorrectable error faults. A load that takes every byte from its
+store buffer ignores the flags of its read, and one that only partly overlaps
+buffered stores already waits and reads again from the bank. The errors of all
+these reads are still reported and scrubbed by the D-TCM. With checking off the
+flags stay low and nothing retries.
+
+An LR.W that is retried for a correction sets its pending reservation again at
+the bank read of its retry, with the check for writes to the granule starting
+in that cycle. A store or DMA write that reached the granule after the first
+read and before the retry therefore clears nothing, and one that reaches it
+from the retry read until the packet commits clears the pending reservation.
+An LR.W that faults on an uncorrectable error never commits, so it leaves the
+context's earlier reservation as it was.
+
+A partial drain whose read is uncorrectable is answered by ``wr_drop`` with
+``wr_done``. The store leaves the buffer, the word stays as it was and no
+reservation is cleared, because nothing was written. The store's address is
+kept per context and reported as a dropped cacheable store is, through
+``buserr_set``, which sets the context's ``BUSERR`` bit, loads ``BUSERR_ADDR``
+and raises its bus-error local interrupt. A device write error is reported
+first, then the dropped D-TCM drains, round-robin over the contexts, then the
+D-cache's errors. Until its drop is reported a context drains nothing more,
+its store buffer does not read as empty and its FENCE waits, so no drop is
+lost and a FENCE sees the report.
+
+==================== ====== ============ ==============================================
+Port of ``dkd_lsu``  Dir    Width        Description
+==================== ====== ============ ==============================================
+``ls_wb_retry``      out    1            the slot-3 load in WB found a D-TCM read error
+                                         and waits at WB
+``dtcm_ecc_*``,      both                checking enable, injection, walk and error
+``dtcm_inject_*``,                       report of ``dkd_dtcm``, passed through to the
+``dtcm_walk_*``                          system registers
+``dtcm_dma_rerr``,   out    1 each       with ``dtcm_dma_rvalid`` or ``dtcm_dma_wdone``,
+``dtcm_dma_werr``                        an uncorrectable read of a DMA read or partial
+                                         write
+==================== ====== ============ ==============================================
+
 D-cache
 -------
 
