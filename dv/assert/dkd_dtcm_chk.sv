@@ -141,7 +141,7 @@ module dkd_dtcm_chk #(
   a_done_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_done & ~wr_valid) == '0);
   a_done_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_done & ~wr_granted) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_done & ~wr_granted & ~wr_drop) == '0);
 
   // the dma request is held until accepted
   a_dma_hold :
@@ -171,11 +171,14 @@ module dkd_dtcm_chk #(
       dma_read_done
   ));
   a_dma_wdone :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_write_done |=> dtcm_dma_wdone);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_write_done || dma_finish_drop |=> dtcm_dma_wdone);
   a_dma_wdone_only :
   assert property (@(posedge clk) disable iff (!rst_n) dtcm_dma_wdone |-> $past(
-      dma_write_done
+      dma_write_done || dma_finish_drop
   ));
+  a_dma_werr_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) dtcm_dma_werr == $past(dma_finish_drop));
   a_dma_answer_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(dtcm_dma_rvalid && dtcm_dma_wdone));
   a_dma_rerr :
@@ -268,7 +271,7 @@ module dkd_dtcm_chk #(
   a_scrub_cancel :
   assert property (@(posedge clk) disable iff (!rst_n) grant_scrub != '0 |-> !scrub_stale);
   a_scrub_cancelled :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_store |=> !scrub_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_valid && scrub_store |=> !scrub_valid);
   a_scrub_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_scrub != '0 |-> grant_scrub == (BANKS'(1) << scrub_bank) && scrub_valid &&

@@ -295,6 +295,7 @@ module tb_dtcm;
   bit rl_expect = 0;
   logic [38:0] rl_expect_code;
   int unsigned wr_read_cycle[Ctx];
+  bit drop_expect[Ctx];
   int unsigned wr_wait[Ctx];
   int unsigned wr_free[Ctx];
   int unsigned dma_wait;
@@ -329,6 +330,7 @@ module tb_dtcm;
 
   // writes of the last cycle, compared with the rams once they have landed
   logic [WordW-1:0] landed[$];
+  logic [38:0] pre_image[logic [WordW-1:0]];
   logic [WordW-1:0] landing[$];
 
   // injection
@@ -364,10 +366,12 @@ module tb_dtcm;
   int unsigned report_multi = 0;
   int unsigned walks_done = 0;
   int unsigned walk_waiters = 0;
+  int unsigned unwritten_uncorr = 0;
 
   // walk rows written so far
   int unsigned walk_rows = 0;
   bit walk_last = 0;
+  bit walk_cut = 0;
 
   task automatic walk_apply(int unsigned rows);
     foreach (model[a]) if (a[12:2] < rows) model[a] = '0;
@@ -402,8 +406,11 @@ module tb_dtcm;
              latency);
     if (head.we) begin
       bit drop;
+      // a drop completes without the bank in the cycle before the answer,
+      // so it is judged on the word as it was before that cycle's writes
       drop = 0;
-      if (head.strb != 4'hF) drop = seen_uncorr(model_read(head.addr));
+      if (head.strb != 4'hF)
+        drop = seen_uncorr(pre_image.exists(head.addr) ? pre_image[head.addr] : model_read(head.addr));
       if (dma_werr !== drop)
         $fatal(1, "dma werr %b for the write of %h over %h, expected %b", dma_werr, head.addr,
                model_read(head.addr), drop);
@@ -454,6 +461,8 @@ module tb_dtcm;
     bank_write_last = dma_bank_write;
     bank_index_last = dma_bank_index;
 
+    pre_image.delete();
+
     // writes of the cycle before last have landed in the rams
     foreach (landed[i])
       if (ram_code(landed[i]) !== model_read(landed[i]))
@@ -470,10 +479,12 @@ module tb_dtcm;
         $fatal(1, "bank access during the walk");
       if (dma_queue.size() != 0) walk_waiters++;
     end else if (walk_last) begin
-      if (rst_n && walk_rows != 2048) $fatal(1, "walk ended after %0d rows", walk_rows);
+      if (!walk_cut && walk_rows != 2048) $fatal(1, "walk ended after %0d rows", walk_rows);
       if (walk_rows == 2048) walks_done++;
       walk_rows = 0;
+      walk_cut = 0;
     end
+    if (walk_busy && !rst_n) walk_cut = 1;
     walk_last = walk_busy;
 
     // scrub writes carry the corrected value of the word as it is now
@@ -485,6 +496,7 @@ module tb_dtcm;
         code = model_read(a);
         if (error_kind(code) != 1)
           $fatal(1, "scrub of word %h, which holds %h without a correctable error", a, code);
+        pre_image[a] = code;
         model[a] = encode(corrected(code));
         landing.push_back(a);
         scrub_writes++;
@@ -599,9 +611,17 @@ module tb_dtcm;
         end
       end
 
+      // a drop completes without the bank, so it is judged on the word as it
+      // was before this cycle's writes
+      for (int c = 0; c < Ctx; c++) begin
+        drop_expect[c] = 0;
+        if (wr_valid[c] && wr_done[c] && wr_strb[c*4+:4] != 4'hF)
+          drop_expect[c] = seen_uncorr(model_read(wr_addr[c*WordW+:WordW]));
+      end
+
       // writes
       for (int c = 0; c < Ctx; c++) begin
-        if (wr_valid[c]) begin
+        if (wr_valid[c] && !walk_busy) begin
           wr_wait[c]++;
           if (check_dma_turn && wr_wait[c] > DrainTurnLimit)
             $fatal(1, "drain %0d waited %0d cycles behind secondary loads and dma", c, wr_wait[c]);
@@ -620,10 +640,11 @@ module tb_dtcm;
           partial = wr_strb[c*4+:4] != 4'hF;
           code = '0;
           if (partial) code = model_read(a);
-          if (wr_drop[c] !== (partial && seen_uncorr(code)))
+          if (wr_drop[c] !== drop_expect[c])
             $fatal(1, "drain %0d drop %b on word %h holding %h", c, wr_drop[c], a, code);
           if (!wr_drop[c]) begin
             if (partial && seen_corr(code)) drain_corr_merges++;
+            if (model.exists(a)) pre_image[a] = model[a];
             model[a] = encode(partial ? merge(read_value(code), wr_data[c*32+:32], wr_strb[c*4+:4])
                                       : wr_data[c*32+:32]);
             landing.push_back(a);
@@ -669,7 +690,7 @@ module tb_dtcm;
       if (dma_gnt !== (dma_req && dma_queue.size() < 2))
         $fatal(1, "dma grant %b with %0d accesses waiting for a bank", dma_gnt, dma_queue.size());
       if (dma_queue.size() == 2) skid_full_cycles++;
-      if (dma_req) begin
+      if (dma_req && !walk_busy) begin
         dma_port_wait++;
         if (dma_port_wait > max_wait_limit) $fatal(1, "dma port blocked for %0d cycles", dma_port_wait);
       end
@@ -682,7 +703,7 @@ module tb_dtcm;
       end
 
       // the access in the request register
-      if (u_dut.dma_valid_reg) begin
+      if (u_dut.dma_valid_reg && !walk_busy) begin
         dma_wait++;
         if (dma_wait > max_wait_limit) $fatal(1, "dma starved for %0d cycles", dma_wait);
       end
@@ -703,7 +724,7 @@ module tb_dtcm;
           (rl_valid && !rl_primary && u_dut.grant_dma[bank_of(rl_addr)]))
         dma_over_loads++;
 
-      if (rl_valid) begin
+      if (rl_valid && !walk_busy) begin
         rl_wait++;
         if (rl_wait > max_wait_limit) $fatal(1, "retry load starved");
       end
@@ -1144,6 +1165,464 @@ module tb_dtcm;
     sweep_check();
   endtask
 
+  // backdoor write, used to plant errors and to read never-written words
+  task automatic ram_poke(logic [WordW-1:0] a, logic [38:0] code);
+    logic [10:0] row = a[12:2];
+    case ({a[1:0], a[14:13]})
+      4'd0: u_dut.g_bank[0].g_tile[0].u_ram.mem[row] = code;
+      4'd1: u_dut.g_bank[0].g_tile[1].u_ram.mem[row] = code;
+      4'd2: u_dut.g_bank[0].g_tile[2].u_ram.mem[row] = code;
+      4'd3: u_dut.g_bank[0].g_tile[3].u_ram.mem[row] = code;
+      4'd4: u_dut.g_bank[1].g_tile[0].u_ram.mem[row] = code;
+      4'd5: u_dut.g_bank[1].g_tile[1].u_ram.mem[row] = code;
+      4'd6: u_dut.g_bank[1].g_tile[2].u_ram.mem[row] = code;
+      4'd7: u_dut.g_bank[1].g_tile[3].u_ram.mem[row] = code;
+      4'd8: u_dut.g_bank[2].g_tile[0].u_ram.mem[row] = code;
+      4'd9: u_dut.g_bank[2].g_tile[1].u_ram.mem[row] = code;
+      4'd10: u_dut.g_bank[2].g_tile[2].u_ram.mem[row] = code;
+      4'd11: u_dut.g_bank[2].g_tile[3].u_ram.mem[row] = code;
+      4'd12: u_dut.g_bank[3].g_tile[0].u_ram.mem[row] = code;
+      4'd13: u_dut.g_bank[3].g_tile[1].u_ram.mem[row] = code;
+      4'd14: u_dut.g_bank[3].g_tile[2].u_ram.mem[row] = code;
+      default: u_dut.g_bank[3].g_tile[3].u_ram.mem[row] = code;
+    endcase
+  endtask
+
+  // flips one or two codeword bits of a word in the ram and in the model
+  task automatic plant(logic [WordW-1:0] a, bit double_error);
+    logic [38:0] mask;
+    int unsigned first = $urandom % 39;
+    int unsigned second;
+    mask = 39'd1 << first;
+    if (double_error) begin
+      do second = $urandom % 39; while (second == first);
+      mask |= 39'd1 << second;
+    end
+    model[a] = model_read(a) ^ mask;
+    ram_poke(a, model[a]);
+  endtask
+
+  // a full-word rewrite of every hot word removes what earlier rounds left
+  task automatic clean_hot_words();
+    for (int id = 0; id < HotWords; id++) dma_access(1, hot_addr(id), $urandom, 4'hF);
+    wait_quiet();
+  endtask
+
+  // a hot word without an error, rewritten whole if it has one
+  task automatic clean_word(output logic [WordW-1:0] a);
+    a = hot_addr($urandom % HotWords);
+    if (error_kind(model_read(a)) != 0) begin
+      dma_access(1, a, $urandom, 4'hF);
+      wait_quiet();
+    end
+  endtask
+
+  task automatic wait_scrub_idle();
+    int unsigned n = 0;
+    while (u_dut.scrub_valid_reg) begin
+      @(negedge clk);
+      n++;
+      if (n > 100) $fatal(1, "scrub not written back in %0d cycles with the banks free", n);
+    end
+  endtask
+
+  task automatic load_once(logic [WordW-1:0] a, bit primary);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= primary;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_valid <= 1'b0;
+  endtask
+
+  task automatic retry_once(logic [WordW-1:0] a, bit primary);
+    @(negedge clk);
+    rl_active = 1'b1;
+    rl_valid <= 1'b1;
+    rl_primary <= primary;
+    rl_addr <= a;
+    rl_wait = 0;
+    while (rl_active) begin
+      @(negedge clk);
+      rl_valid <= rl_active;
+    end
+  endtask
+
+  task automatic drain_once(int unsigned c, logic [WordW-1:0] a, logic [31:0] data,
+                            logic [3:0] strb);
+    @(negedge clk);
+    wr_active[c] = 1'b1;
+    wr_addr[c*WordW+:WordW] <= a;
+    wr_data[c*32+:32] <= data;
+    wr_strb[c*4+:4] <= strb;
+    wr_wait[c] = 0;
+    wr_free[c] = 0;
+    wr_valid <= wr_active;
+    while (wr_active[c]) begin
+      @(negedge clk);
+      wr_valid <= wr_active;
+    end
+  endtask
+
+  // every reader meets a single and a double error
+  task automatic reader_round(int unsigned reader, bit double_error);
+    logic [WordW-1:0] a;
+    bit plain_read;
+    wait_quiet();
+    clean_word(a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, double_error);
+    plain_read = reader <= 4;
+    case (reader)
+      0: load_once(a, 1'b1);
+      1: load_once(a, 1'b0);
+      2: retry_once(a, 1'b1);
+      3: retry_once(a, 1'b0);
+      4: dma_access(0, a, 32'd0, 4'd0);
+      5: drain_once(1 + $urandom % (Ctx - 1), a, $urandom, random_strb(0));
+      6: drain_once(primary_ctx, a, $urandom, random_strb(0));
+      7: dma_access(1, a, $urandom, random_strb(0));
+      8: drain_once($urandom % Ctx, a, $urandom, 4'hF);
+      default: dma_access(1, a, $urandom, 4'hF);
+    endcase
+    wait_quiet();
+    wait_scrub_idle();
+    // a plain read of a single error is written back by the scrub, every
+    // other word keeps its error or was rewritten whole
+    if (plain_read && !double_error && ecc_en && error_kind(model_read(a)) != 0)
+      $fatal(1, "single error of word %h not scrubbed after reader %0d", a, reader);
+    if (ram_code(a) !== model_read(a))
+      $fatal(1, "word %h holds %h after reader %0d, expected %h", a, ram_code(a), reader,
+             model_read(a));
+    mode = ModeIdle;
+  endtask
+
+  // one requester's read-modify-writes back to back on one word: the next
+  // byte store is presented in the cycle after the done of the one before
+  task automatic drain_burst_round(int unsigned c, int unsigned stores);
+    logic [WordW-1:0] a;
+    int unsigned left = stores;
+    a = hot_addr($urandom % HotWords);
+    wait_quiet();
+    mode = ModeDirected;
+    @(negedge clk);
+    wr_active[c] = 1'b1;
+    wr_addr[c*WordW+:WordW] <= a;
+    wr_data[c*32+:32] <= $urandom;
+    wr_strb[c*4+:4] <= 4'b0001 << ($urandom % 4);
+    wr_valid <= wr_active;
+    while (left != 0) begin
+      @(negedge clk);
+      if (!wr_active[c]) begin
+        left--;
+        if (left != 0) begin
+          wr_active[c] = 1'b1;
+          wr_data[c*32+:32] <= $urandom;
+          wr_strb[c*4+:4] <= 4'b0001 << ($urandom % 4);
+          wr_wait[c] = 0;
+          wr_free[c] = 0;
+        end
+      end
+      wr_valid <= wr_active;
+      // dma and a second context touch the word now and then
+      if (!dma_active && $urandom % 4 == 0) begin
+        dma_active = 1'b1;
+        dma_we <= 1'b1;
+        dma_addr <= a;
+        dma_wdata <= $urandom;
+        dma_wstrb <= random_strb(1);
+      end
+      dma_req <= dma_active;
+    end
+    wait_quiet();
+    if (ram_code(a) !== model_read(a)) $fatal(1, "word %h lost a byte store", a);
+    mode = ModeIdle;
+  endtask
+
+  // byte-wide dma writes into one word, presented back to back
+  task automatic dma_byte_round(bit with_drain);
+    logic [WordW-1:0] a;
+    int unsigned sent = 0;
+    a = hot_addr($urandom % HotWords);
+    wait_quiet();
+    mode = ModeDirected;
+    @(negedge clk);
+    if (with_drain) begin
+      wr_active[2] = 1'b1;
+      wr_addr[2*WordW+:WordW] <= a;
+      wr_data[2*32+:32] <= $urandom;
+      wr_strb[2*4+:4] <= random_strb(0);
+      wr_wait[2] = 0;
+    end
+    while (sent < 8) begin
+      if (!dma_active) begin
+        dma_active = 1'b1;
+        dma_we <= 1'b1;
+        dma_addr <= a;
+        dma_wdata <= $urandom;
+        dma_wstrb <= 4'b0001 << (sent % 4);
+        sent++;
+      end
+      dma_req <= 1'b1;
+      wr_valid <= wr_active;
+      @(negedge clk);
+    end
+    dma_req <= dma_active;
+    wait_quiet();
+    if (ram_code(a) !== model_read(a)) $fatal(1, "word %h lost a byte of a dma burst", a);
+    mode = ModeIdle;
+  endtask
+
+  // a scrub loaded by a primary load, held off by further primary loads of
+  // its bank, and overtaken by a dma write or by the primary's drain
+  task automatic scrub_cancel_round(bit by_dma);
+    logic [WordW-1:0] a;
+    logic [WordW-1:0] other;
+    int unsigned cancels_before = scrub_cancels;
+    int unsigned writes_before = scrub_writes;
+    wait_quiet();
+    clean_word(a);
+    do other = hot_in_bank(bank_of(a)); while (other == a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, 1'b0);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_addr <= other;
+    if (by_dma) begin
+      dma_active = 1'b1;
+      dma_we <= 1'b1;
+      dma_addr <= a;
+      dma_wdata <= $urandom;
+      dma_wstrb <= 4'hF;
+      dma_req <= 1'b1;
+    end else begin
+      wr_active[primary_ctx] = 1'b1;
+      wr_addr[primary_ctx*WordW+:WordW] <= a;
+      wr_data[primary_ctx*32+:32] <= $urandom;
+      wr_strb[primary_ctx*4+:4] <= 4'hF;
+      wr_valid <= wr_active;
+    end
+    repeat (4) begin
+      @(negedge clk);
+      dma_req  <= dma_active;
+      wr_valid <= wr_active;
+    end
+    if (!u_dut.scrub_valid_reg) $fatal(1, "scrub register not loaded by a corrected load");
+    ld_valid <= 1'b0;
+    wait_quiet();
+    wait_scrub_idle();
+    if (scrub_cancels != cancels_before + 1 || scrub_writes != writes_before)
+      $fatal(1, "scrub of %h not cancelled by the %s write", a, by_dma ? "dma" : "drain");
+    mode = ModeIdle;
+  endtask
+
+  // two single errors read back to back: the second is corrected for its
+  // reader and reported, but stays in the ram
+  task automatic scrub_full_round();
+    logic [WordW-1:0] a;
+    logic [WordW-1:0] b;
+    int unsigned writes_before = scrub_writes;
+    wait_quiet();
+    clean_word(a);
+    do clean_word(b); while (b == a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, 1'b0);
+    plant(b, 1'b0);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_addr <= b;
+    @(negedge clk);
+    ld_valid <= 1'b0;
+    wait_quiet();
+    wait_scrub_idle();
+    if (scrub_writes != writes_before + 1 || error_kind(model_read(a)) != 0 ||
+        error_kind(model_read(b)) != 1)
+      $fatal(1, "full scrub register: %0d scrub writes, errors %0d and %0d left", scrub_writes -
+             writes_before, error_kind(model_read(a)), error_kind(model_read(b)));
+    scrub_refused++;
+    mode = ModeIdle;
+  endtask
+
+  // the walk with dma, drains and loads waiting
+  task automatic walk_round(bit with_traffic);
+    int unsigned waited = 0;
+    wait_quiet();
+    mode = ModeDirected;
+    @(negedge clk);
+    walk_start <= 1'b1;
+    @(negedge clk);
+    walk_start <= 1'b0;
+    if (!walk_busy) $fatal(1, "walk did not start");
+    if (with_traffic) begin
+      dma_access(1, hot_addr($urandom % HotWords), $urandom, random_strb(1));
+      @(negedge clk);
+      dma_active = 1'b1;
+      dma_we <= 1'b0;
+      dma_addr <= hot_addr($urandom % HotWords);
+      dma_req <= 1'b1;
+      wr_active[1] = 1'b1;
+      wr_addr[WordW+:WordW] <= hot_addr($urandom % HotWords);
+      wr_data[32+:32] <= $urandom;
+      wr_strb[4+:4] <= random_strb(1);
+      wr_wait[1] = 0;
+      wr_valid <= wr_active;
+      ld_valid <= 1'b1;
+      ld_primary <= 1'b1;
+      ld_addr <= hot_addr($urandom % HotWords);
+    end
+    while (walk_busy) begin
+      @(negedge clk);
+      wr_valid <= wr_active;
+      dma_req  <= dma_active;
+      waited++;
+      if (waited > 2100) $fatal(1, "walk did not end");
+    end
+    ld_valid <= 1'b0;
+    wait_quiet();
+    for (int id = 0; id < HotWords; id++)
+      if (!with_traffic && ram_code(hot_addr(id)) !== '0)
+        $fatal(1, "word %h holds %h after the walk", hot_addr(id), ram_code(hot_addr(id)));
+    mode = ModeIdle;
+  endtask
+
+  // reset in mid-walk or with a scrub waiting, then an access in the first
+  // cycle after reset
+  task automatic reset_ecc_round(bit mid_walk);
+    logic [WordW-1:0] a;
+    wait_quiet();
+    wait_scrub_idle();
+    mode = ModeDirected;
+    if (mid_walk) begin
+      @(negedge clk);
+      walk_start <= 1'b1;
+      @(negedge clk);
+      walk_start <= 1'b0;
+      repeat (1 + $urandom % 2040) @(negedge clk);
+    end else begin
+      clean_word(a);
+      plant(a, 1'b0);
+      @(negedge clk);
+      ld_valid <= 1'b1;
+      ld_primary <= 1'b1;
+      ld_addr <= a;
+      // the primary keeps the bank, so the scrub waits
+      @(negedge clk);
+      ld_addr <= hot_in_bank(bank_of(a));
+      repeat (3) @(negedge clk);
+      if (!u_dut.scrub_valid_reg) $fatal(1, "scrub register not loaded before the reset");
+    end
+    rst_n = 1'b0;
+    ld_valid <= 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    dma_active = 1'b1;
+    dma_req <= 1'b1;
+    dma_we <= 1'b1;
+    dma_addr <= hot_addr($urandom % HotWords);
+    dma_wdata <= $urandom;
+    dma_wstrb <= 4'hF;
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= hot_addr($urandom % HotWords);
+    @(negedge clk);
+    ld_valid <= 1'b0;
+    dma_req  <= 1'b0;
+    if (dma_active) $fatal(1, "dma not accepted in the first cycle after reset");
+    if (walk_busy || u_dut.scrub_valid_reg) $fatal(1, "walk or scrub survived the reset");
+    wait_quiet();
+    mode = ModeIdle;
+  endtask
+
+  // injection into the lowest bank of the writes of one cycle. A dma write
+  // presented one cycle ahead of the drains reaches its bank with them
+  task automatic inject_round(bit double_error, int unsigned writers, bit with_dma);
+    logic [WordW-1:0] a[Ctx];
+    bit [Banks-1:0] used;
+    int unsigned n = 0;
+    wait_quiet();
+    mode = ModeDirected;
+    used = '0;
+    for (int c = 0; c < writers; c++) begin
+      int unsigned bank;
+      do bank = $urandom % Banks; while (used[bank]);
+      used[bank] = 1'b1;
+      a[c] = hot_in_bank(bank);
+    end
+    @(negedge clk);
+    inject_arm = 1'b1;
+    inject_double = double_error;
+    inject_pending = 1;
+    if (with_dma) begin
+      dma_active = 1'b1;
+      dma_we <= 1'b1;
+      dma_addr <= hot_addr($urandom % HotWords);
+      dma_wdata <= $urandom;
+      dma_wstrb <= 4'hF;
+      dma_req <= 1'b1;
+      @(negedge clk);
+      dma_req <= dma_active;
+    end
+    for (int c = 0; c < writers; c++) begin
+      wr_active[c] = 1'b1;
+      wr_addr[c*WordW+:WordW] <= a[c];
+      wr_data[c*32+:32] <= $urandom;
+      wr_strb[c*4+:4] <= 4'hF;
+      wr_wait[c] = 0;
+      wr_free[c] = 0;
+    end
+    wr_valid <= wr_active;
+    while (wr_active != '0 || dma_active) begin
+      @(negedge clk);
+      wr_valid <= wr_active;
+      dma_req  <= dma_active;
+      n++;
+      if (n > 100) $fatal(1, "injection round did not finish");
+    end
+    wait_quiet();
+    repeat (2) @(negedge clk);
+    if (inject_pending || inject_arm) $fatal(1, "injection not taken");
+    sweep_check();
+    mode = ModeIdle;
+  endtask
+
+  // the arm bit is cleared by the done pulse, as the register block does
+  always @(negedge clk) if (rst_n && inject_done) inject_arm = 1'b0;
+
+  // a partial write into a word never written reads random check bits
+  task automatic unwritten_round(bit use_dma);
+    logic [WordW-1:0] a;
+    int unsigned drops_before = drain_drops + dma_wr_err;
+    a = {13'(5000 + $urandom % 3000), 2'($urandom % 4)};
+    if (model.exists(a)) return;
+    wait_quiet();
+    mode = ModeDirected;
+    // power-up contents are undefined, random here
+    model[a] = {7'($urandom), 32'($urandom)};
+    ram_poke(a, model[a]);
+    if (use_dma) dma_access(1, a, $urandom, random_strb(0));
+    else drain_once($urandom % Ctx, a, $urandom, random_strb(0));
+    wait_quiet();
+    if (ram_code(a) !== model[a]) $fatal(1, "word %h holds %h, expected %h", a, ram_code(a), model[a]);
+    if (drain_drops + dma_wr_err != drops_before) unwritten_uncorr++;
+    mode = ModeIdle;
+  endtask
+
+  // plants errors in a few hot words ahead of random traffic
+  task automatic plant_some(int unsigned n);
+    wait_quiet();
+    wait_scrub_idle();
+    repeat (n) plant(hot_addr($urandom % HotWords), $urandom % 3 == 0);
+  endtask
+
   initial begin
     primary_ctx = 0;
     primary_valid = 1'b1;
@@ -1243,6 +1722,66 @@ module tb_dtcm;
       wait_quiet();
     end
     sweep_check();
+
+    // error checking
+    clean_hot_words();
+    for (int r = 0; r < 10; r++) for (int d = 0; d < 2; d++) repeat (4) reader_round(r, d == 1);
+    for (int n = 0; n < 20; n++) begin
+      drain_burst_round($urandom % Ctx, 4 + $urandom % 6);
+      dma_byte_round(n % 2 == 1);
+    end
+    for (int n = 0; n < 10; n++) begin
+      scrub_cancel_round(1);
+      scrub_cancel_round(0);
+      scrub_full_round();
+    end
+    for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
+    walk_round(0);
+    for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
+    walk_round(1);
+    walk_round(1);
+    for (int n = 0; n < 8; n++) reset_ecc_round(n % 2 == 0);
+    clean_hot_words();
+    for (int n = 0; n < 40; n++) inject_round(n % 2 == 1, n % 5, n % 5 == 0 || n % 3 == 0);
+    clean_hot_words();
+
+    // checking off, then on again over the words it left
+    ecc_en = 1'b0;
+    for (int n = 0; n < 10; n++) begin
+      plant_some(6);
+      random_phase(1000, 2'(n % 4), 1'b1);
+    end
+    for (int r = 0; r < 10; r++) reader_round(r, r % 2 == 1);
+    wait_quiet();
+    ecc_en = 1'b1;
+    random_phase(2000, 2'd1, 1'b1);
+
+    // random traffic over planted errors
+    for (int n = 0; n < 40; n++) begin
+      plant_some(6);
+      random_phase(1500, 2'(n % 4), n % 5 != 4);
+    end
+
+    $display("loads corrected %0d, uncorrectable %0d; retries %0d, %0d", ld_corr_seen,
+             ld_uncorr_seen, rl_corr_seen, rl_uncorr_seen);
+    $display("drain merges of corrected words %0d, drains dropped %0d", drain_corr_merges,
+             drain_drops);
+    $display("dma reads corrected %0d, rerr %0d; partial writes corrected %0d, werr %0d",
+             dma_rd_corr, dma_rd_err, dma_wr_corr, dma_wr_err);
+    $display("scrub writes %0d, cancelled %0d, refused while full %0d, reports of several words %0d",
+             scrub_writes, scrub_cancels, scrub_refused, report_multi);
+    $display("walks %0d, cycles of dma waiting on a walk %0d, unwritten words reported %0d",
+             walks_done, walk_waiters, unwritten_uncorr);
+    $display("injections into drains %0d, into dma %0d, double %0d", injections_drain,
+             injections_dma, injections_double);
+    $display("dma losses in a row at most %0d, bound %0d", dma_blocked_worst, DmaLossLimit);
+    if (ld_corr_seen == 0 || ld_uncorr_seen == 0 || rl_corr_seen == 0 || rl_uncorr_seen == 0 ||
+        drain_corr_merges == 0 || drain_drops == 0 || dma_rd_corr == 0 || dma_rd_err == 0 ||
+        dma_wr_corr == 0 || dma_wr_err == 0 || scrub_writes == 0 || scrub_cancels == 0 ||
+        scrub_refused == 0 || report_multi == 0 || walks_done == 0 || walk_waiters == 0 ||
+        unwritten_uncorr == 0 || injections_drain == 0 || injections_dma == 0 ||
+        injections_double == 0)
+      $fatal(1, "traffic did not reach every error case");
 
     if (sub_word_drains == 0 || dma_partials == 0 || secondary_load_losses == 0 || dma_over_loads == 0)
       $fatal(1, "traffic did not reach the read-modify-write and conflict cases");
