@@ -362,6 +362,62 @@ program therefore never inherits a reservation it did not take. A debug halt,
 resume or step keeps the reservation, so that a debugger can step through an
 LR.W and SC.W pair.
 
+The store buffer keeps the check bits of each entry. They are encoded from the
+store's byte lanes when the store enters its entry in EX2, and SC.W keeps its
+own in its WB record, so the drain port and the SC.W write present registered
+check bits and no encoder sits between them and the D-TCM macros. The D-TCM
+uses them when all four strobes are set and otherwise encodes the merged word
+of its read-modify-write.
+
+A D-TCM load decodes its word beside the data path. Its raw word is used in
+EX2 as before, so an error-free load keeps its two-cycle load-to-use, and the
+error flags of the read are registered into WB. A load that read at least one
+byte from the bank and found an error is then turned into a wait at WB
+(``ls_wb_retry``): its packet does not commit, its destination is not written,
+and the younger packets of its context are flushed, exactly as for a load that
+lost its bank. A correctable error retries the load, which completes with the
+corrected word of its retry read. An uncorrectable one completes its wait with
+a load access fault (cause 5, ``mtval`` the load address) through the path of
+a device read error, once ``ls_wb_go`` allows it. A retry read decodes in the
+same way, so a retry with a correctable error completes with corrected data and
+one with an uncorrectable error faults. A load that takes every byte from its
+store buffer ignores the flags of its read, and one that only partly overlaps
+buffered stores already waits and reads again from the bank. The errors of all
+these reads are still reported and scrubbed by the D-TCM. With checking off the
+flags stay low and nothing retries.
+
+An LR.W that is retried for a correction sets its pending reservation again at
+the bank read of its retry, with the check for writes to the granule starting
+in that cycle. A store or DMA write that reached the granule after the first
+read and before the retry therefore clears nothing, and one that reaches it
+from the retry read until the packet commits clears the pending reservation.
+An LR.W that faults on an uncorrectable error never commits, so it leaves the
+context's earlier reservation as it was.
+
+A partial drain whose read is uncorrectable is answered by ``wr_drop`` with
+``wr_done``. The store leaves the buffer, the word stays as it was and no
+reservation is cleared, because nothing was written. The store's address is
+kept per context and reported as a dropped cacheable store is, through
+``buserr_set``, which sets the context's ``BUSERR`` bit, loads ``BUSERR_ADDR``
+and raises its bus-error local interrupt. A device write error is reported
+first, then the dropped D-TCM drains, round-robin over the contexts, then the
+D-cache's errors. Until its drop is reported a context drains nothing more,
+its store buffer does not read as empty and its FENCE waits, so no drop is
+lost and a FENCE sees the report.
+
+==================== ====== ============ ==============================================
+Port of ``dkd_lsu``  Dir    Width        Description
+==================== ====== ============ ==============================================
+``ls_wb_retry``      out    1            the slot-3 load in WB found a D-TCM read error
+                                         and waits at WB
+``dtcm_ecc_*``,      both                checking enable, injection, walk and error
+``dtcm_inject_*``,                       report of ``dkd_dtcm``, passed through to the
+``dtcm_walk_*``                          system registers
+``dtcm_dma_rerr``,   out    1 each       with ``dtcm_dma_rvalid`` or ``dtcm_dma_wdone``,
+``dtcm_dma_werr``                        an uncorrectable read of a DMA read or partial
+                                         write
+==================== ====== ============ ==============================================
+
 D-cache
 -------
 
@@ -859,15 +915,19 @@ address channel the device write goes first, and the write-back goes next.
 A queue records the order of the write addresses so that the write data
 follows it, and write responses are matched by ID.
 
-The AXI slave splits each beat into 32-bit words on the DMA ports of the two
-TCMs, and debug words take a port between burst words. A record in the slave
-holds, for each D-TCM access not yet answered, whether it came from debug or
-from a burst, and each D-TCM answer goes to the access at its head. An I-TCM
-read returns in the cycle after its grant, so an I-TCM or DECERR word of a
-read burst starts only once the D-TCM has answered every read of the burst
-before it. A read beat starts only when the four-beat read response queue has
-room for it, counting the beats still in flight. The write response waits for
-the write-done of every D-TCM write of its burst.
+The AXI slave sends each beat to the I-TCM as one lane pair access and to the
+D-TCM as one or two 32-bit word accesses, and debug words take a port between
+burst words. A four-entry record per TCM holds, for each access not yet
+answered, whether it came from debug or from a burst, and each answer goes to
+the access at its head. A port is requested only while its record has room,
+so at most four accesses are open in each TCM whatever its latency. The first
+read of a burst to one TCM starts only once the other TCM has answered every
+burst read, and a DECERR beat only once both have, so the beats return in
+order. A read beat starts only when the four-beat read response queue has
+room for it, counting the beats still in flight. The read error of either
+word of a 64-bit D-TCM beat makes the beat SLVERR. The write response waits
+for the write-done of every write of its burst in both TCMs, and is SLVERR
+when any of them came with a write error.
 
 TCM error checking
 ------------------
