@@ -181,11 +181,30 @@ def write_table(head, rows):
                      "\n   :widths: auto\n\n" + "".join("   " + line + "\n" for line in out.getvalue().splitlines()))
 
 
+# lines added or changed since a commit, by file
+def added_lines(revision):
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", revision, "--", "rtl"], stdout=subprocess.PIPE,
+                          text=True, check=True).stdout
+    added = {}
+    path = None
+    for line in diff.split("\n"):
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            start, _, count = re.search(r"\+(\d+)(,(\d+))?", line).groups()
+            count = 1 if count is None else int(count)
+            added.setdefault(path, set()).update(range(int(start), int(start) + count))
+    return added
+
+
 def draw(args):
     head, rows = read_table()
     taken = {row["location"] for row in rows}
     number = 1 + len({row["id"].split(".")[0] for row in rows})
     lines = [c for c in candidates() if f"{c[1]}:{c[2]}" not in taken]
+    if args.since:
+        added = added_lines(args.since)
+        lines = [c for c in lines if c[2] in added.get(c[1], set())]
     os.makedirs(WORK, exist_ok=True)
     source = os.path.join(WORK, f"random_source_{number}.bin")
     with open(source, "wb") as handle:
@@ -377,6 +396,7 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--paths", nargs="+", help="draw only from files matching these patterns")
     drawing.add_argument("--each", type=int, help="draw this many lines from every pattern of --paths")
+    drawing.add_argument("--since", help="draw only lines added or changed since this commit")
     running = commands.add_parser("run")
     group = running.add_mutually_exclusive_group(required=True)
     group.add_argument("--all", action="store_true")
