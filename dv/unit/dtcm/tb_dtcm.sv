@@ -444,6 +444,22 @@ module tb_dtcm;
     checks++;
   endtask
 
+  // a core read port one cycle after its grant
+  task automatic check_read(string port, bit expected, logic [38:0] code, logic [31:0] raw,
+                            logic [31:0] fixed, logic corr, logic uncorr,
+                            inout int unsigned corr_seen, inout int unsigned uncorr_seen);
+    if (!expected) begin
+      if (corr || uncorr) $fatal(1, "%s error flags without a read", port);
+      return;
+    end
+    if (raw !== code[31:0] || fixed !== read_value(code) || corr !== seen_corr(code) ||
+        uncorr !== seen_uncorr(code))
+      $fatal(1, "%s data %h fixed %h flags %b%b, word %h", port, raw, fixed, corr, uncorr, code);
+    if (seen_corr(code)) corr_seen++;
+    if (seen_uncorr(code)) uncorr_seen++;
+    checks++;
+  endtask
+
   // monitor and model
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -554,28 +570,10 @@ module tb_dtcm;
       inject_bank = Banks;
 
       // read data one cycle after the grant
-      if (ld_expect) begin
-        if (ld_rdata !== ld_expect_code[31:0] || ld_rdata_fixed !== read_value(ld_expect_code) ||
-            ld_ecc_corr !== seen_corr(ld_expect_code) || ld_ecc_uncorr !== seen_uncorr(ld_expect_code))
-          $fatal(1, "load data %h fixed %h flags %b%b, word %h", ld_rdata, ld_rdata_fixed,
-                 ld_ecc_corr, ld_ecc_uncorr, ld_expect_code);
-        if (seen_corr(ld_expect_code)) ld_corr_seen++;
-        if (seen_uncorr(ld_expect_code)) ld_uncorr_seen++;
-        checks++;
-      end else if (ld_ecc_corr || ld_ecc_uncorr) begin
-        $fatal(1, "load error flags without a load");
-      end
-      if (rl_expect) begin
-        if (rl_rdata !== rl_expect_code[31:0] || rl_rdata_fixed !== read_value(rl_expect_code) ||
-            rl_ecc_corr !== seen_corr(rl_expect_code) || rl_ecc_uncorr !== seen_uncorr(rl_expect_code))
-          $fatal(1, "retry data %h fixed %h flags %b%b, word %h", rl_rdata, rl_rdata_fixed,
-                 rl_ecc_corr, rl_ecc_uncorr, rl_expect_code);
-        if (seen_corr(rl_expect_code)) rl_corr_seen++;
-        if (seen_uncorr(rl_expect_code)) rl_uncorr_seen++;
-        checks++;
-      end else if (rl_ecc_corr || rl_ecc_uncorr) begin
-        $fatal(1, "retry error flags without a retry");
-      end
+      check_read("load", ld_expect, ld_expect_code, ld_rdata, ld_rdata_fixed, ld_ecc_corr,
+                 ld_ecc_uncorr, ld_corr_seen, ld_uncorr_seen);
+      check_read("retry", rl_expect, rl_expect_code, rl_rdata, rl_rdata_fixed, rl_ecc_corr,
+                 rl_ecc_uncorr, rl_corr_seen, rl_uncorr_seen);
 
       // reads sample the model before this cycle's writes
       ld_expect = ld_valid && ld_gnt;
@@ -1594,6 +1592,42 @@ module tb_dtcm;
     mode = ModeIdle;
   endtask
 
+  // a scrub that waits while the injection is armed writes without it, and
+  // a later drain takes the injection
+  task automatic inject_scrub_round(bit double_error);
+    logic [WordW-1:0] a;
+    logic [WordW-1:0] other;
+    int unsigned writes_before = scrub_writes;
+    wait_quiet();
+    clean_word(a);
+    do other = hot_in_bank(bank_of(a)); while (other == a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, 1'b0);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_addr <= other;
+    repeat (3) @(negedge clk);
+    inject_arm = 1'b1;
+    inject_double = double_error;
+    inject_pending = 1;
+    @(negedge clk);
+    ld_valid <= 1'b0;
+    repeat (3) @(negedge clk);
+    if (scrub_writes != writes_before + 1 || !inject_pending)
+      $fatal(1, "scrub under an armed injection: %0d writes, injection pending %b",
+             scrub_writes - writes_before, inject_pending);
+    mode = ModeIdle;
+    drain_once(1, hot_addr($urandom % HotWords), $urandom, 4'hF);
+    wait_quiet();
+    repeat (2) @(negedge clk);
+    if (inject_pending || inject_arm) $fatal(1, "injection not taken by the drain");
+    mode = ModeIdle;
+  endtask
+
   // the arm bit is cleared by the done pulse, as the register block does
   always @(negedge clk) if (rst_n && inject_done) inject_arm = 1'b0;
 
@@ -1743,6 +1777,7 @@ module tb_dtcm;
     for (int n = 0; n < 8; n++) reset_ecc_round(n % 2 == 0);
     clean_hot_words();
     for (int n = 0; n < 40; n++) inject_round(n % 2 == 1, n % 5, n % 5 == 0 || n % 3 == 0);
+    for (int n = 0; n < 4; n++) inject_scrub_round(n % 2 == 1);
     clean_hot_words();
 
     // checking off, then on again over the words it left
