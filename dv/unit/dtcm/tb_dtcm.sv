@@ -24,6 +24,7 @@ module tb_dtcm;
   // its first cycle to its wr_done as wr_wait counts them.
   localparam int SkidDrainLimit = 4 * 2 * SkidDrainers;
   localparam int DmaStreamLimit = 12;
+  localparam int DmaLossLimit = 3;
   localparam int DmaOutstanding = 3;
   localparam int WatchdogCycles = 400000;
 
@@ -132,8 +133,9 @@ module tb_dtcm;
       .ecc_addr       (ecc_addr)
   );
 
-  // behavioural memory, written in the cycle a write is performed
-  logic [31:0] model[logic [WordW-1:0]];
+  // behavioural memory of codewords, planted errors included, written in the
+  // cycle a write is performed
+  logic [38:0] model[logic [WordW-1:0]];
 
   // hot words in every bank, including the top of the range
   int unsigned index_table[HotIndex] = '{0, 1, 2, 3, 100, 4096, 8190, 8191};
@@ -196,11 +198,6 @@ module tb_dtcm;
     endcase
   endfunction
 
-  function automatic logic [31:0] ram_word(logic [WordW-1:0] a);
-    logic [38:0] code = ram_code(a);
-    return code[31:0];
-  endfunction
-
   // hsiao (39,32): data bit i has the i-th smallest 7-bit column of weight 3
   function automatic logic [6:0] column(int unsigned i);
     int unsigned n = 0;
@@ -225,6 +222,39 @@ module tb_dtcm;
   always_comb
     for (int c = 0; c < Ctx; c++) wr_check[c*7+:7] = check_of(wr_data[c*32+:32]);
 
+  function automatic logic [38:0] encode(logic [31:0] data);
+    return {check_of(data), data};
+  endfunction
+
+  // 0: no error, 1: correctable, 2: uncorrectable
+  function automatic int error_kind(logic [38:0] code);
+    logic [6:0] syndrome = code[38:32] ^ check_of(code[31:0]);
+    if (syndrome == 0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    for (int i = 0; i < 32; i++) if (syndrome == columns[i]) return 1;
+    return 2;
+  endfunction
+
+  function automatic logic [31:0] corrected(logic [38:0] code);
+    logic [6:0] syndrome = code[38:32] ^ check_of(code[31:0]);
+    logic [31:0] data = code[31:0];
+    for (int i = 0; i < 32; i++) if (syndrome == columns[i]) data[i] = ~data[i];
+    return data;
+  endfunction
+
+  // data as a reader gets it with the current checking enable
+  function automatic logic [31:0] read_value(logic [38:0] code);
+    return ecc_en ? corrected(code) : code[31:0];
+  endfunction
+
+  function automatic bit seen_corr(logic [38:0] code);
+    return ecc_en && error_kind(code) == 1;
+  endfunction
+
+  function automatic bit seen_uncorr(logic [38:0] code);
+    return ecc_en && error_kind(code) == 2;
+  endfunction
+
   // dma accesses accepted and not yet answered, oldest first
   typedef struct {
     bit we;
@@ -233,6 +263,8 @@ module tb_dtcm;
     logic [3:0] strb;
     int unsigned accepted;
     bit free_bank;
+    bit inject;
+    bit inject_double;
   } dma_access_t;
   dma_access_t dma_queue[$];
 
@@ -259,9 +291,11 @@ module tb_dtcm;
 
   // expectations
   bit ld_expect = 0;
-  logic [31:0] ld_expect_data;
+  logic [38:0] ld_expect_code;
   bit rl_expect = 0;
-  logic [31:0] rl_expect_data;
+  logic [38:0] rl_expect_code;
+  int unsigned wr_read_cycle[Ctx];
+  bit drop_expect[Ctx];
   int unsigned wr_wait[Ctx];
   int unsigned wr_free[Ctx];
   int unsigned dma_wait;
@@ -277,6 +311,7 @@ module tb_dtcm;
   bit check_skid_turn = 0;
   int unsigned skid_drain_worst = 0;
   int unsigned dma_blocked = 0;
+  int unsigned dma_blocked_worst = 0;
   int unsigned dma_over_loads = 0;
   bit check_dma_stream = 0;
   bit rst_n_last = 0;
@@ -288,10 +323,59 @@ module tb_dtcm;
   int unsigned skid_full_cycles = 0;
   int unsigned dma_most_outstanding = 0;
 
-  function automatic logic [31:0] model_read(logic [WordW-1:0] a);
+  function automatic logic [38:0] model_read(logic [WordW-1:0] a);
     if (!model.exists(a)) $fatal(1, "model read of an uninitialised word %h", a);
     return model[a];
   endfunction
+
+  // writes of the last cycle, compared with the rams once they have landed
+  logic [WordW-1:0] landed[$];
+  logic [38:0] pre_image[logic [WordW-1:0]];
+  logic [WordW-1:0] landing[$];
+
+  // injection
+  bit inject_pending = 0;
+  int unsigned inject_expect_done = '1;
+  int unsigned injections_drain = 0;
+  int unsigned injections_dma = 0;
+  int unsigned injections_double = 0;
+
+  // bank reads of earlier cycles for the report, [0] the newest
+  typedef struct {
+    int unsigned corr;
+    bit uncorr;
+    logic [WordW-1:0] uncorr_addr[$];
+    logic [WordW-1:0] any_addr[$];
+  } report_t;
+  report_t reports[$];
+
+  // error cases reached
+  int unsigned ld_corr_seen = 0;
+  int unsigned ld_uncorr_seen = 0;
+  int unsigned rl_corr_seen = 0;
+  int unsigned rl_uncorr_seen = 0;
+  int unsigned drain_corr_merges = 0;
+  int unsigned drain_drops = 0;
+  int unsigned dma_rd_corr = 0;
+  int unsigned dma_rd_err = 0;
+  int unsigned dma_wr_corr = 0;
+  int unsigned dma_wr_err = 0;
+  int unsigned scrub_writes = 0;
+  int unsigned scrub_cancels = 0;
+  int unsigned scrub_refused = 0;
+  int unsigned report_multi = 0;
+  int unsigned walks_done = 0;
+  int unsigned walk_waiters = 0;
+  int unsigned unwritten_uncorr = 0;
+
+  // walk rows written so far
+  int unsigned walk_rows = 0;
+  bit walk_last = 0;
+  bit walk_cut = 0;
+
+  task automatic walk_apply(int unsigned rows);
+    foreach (model[a]) if (a[12:2] < rows) model[a] = '0;
+  endtask
 
   // the answer of the oldest dma access. A read is compared with the model
   // before this cycle's writes, which is the word the bank held when the
@@ -302,6 +386,8 @@ module tb_dtcm;
     int unsigned need;
     string kind;
     if (dma_rvalid && dma_wdone) $fatal(1, "dma rvalid and wdone in the same cycle");
+    if (dma_rerr && !dma_rvalid) $fatal(1, "dma rerr without rvalid");
+    if (dma_werr && !dma_wdone) $fatal(1, "dma werr without wdone");
     if (bank_write_last && !dma_wdone) $fatal(1, "dma write in its bank without a wdone");
     if (!dma_rvalid && !dma_wdone) return;
     if (dma_queue.size() == 0) $fatal(1, "dma answer without an outstanding access");
@@ -311,7 +397,7 @@ module tb_dtcm;
       $fatal(1, "dma answer %b%b for the oldest access, a %s of %h (rvalid, wdone)", dma_rvalid,
              dma_wdone, kind, head.addr);
     latency = cycle - head.accepted;
-    need = (head.we && head.strb != 4'hF) ? 3 : 2;
+    need = (head.we && head.strb != 4'hF) ? 4 : 2;
     if (latency < need)
       $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected", kind,
              head.addr, latency, need);
@@ -319,19 +405,58 @@ module tb_dtcm;
       $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected 2", head.addr,
              latency);
     if (head.we) begin
-      if (!bank_write_last || bank_index_last != head.addr[WordW-1:2])
-        $fatal(1, "dma wdone of %h without its write in the bank one cycle earlier", head.addr);
-      model[head.addr] = head.strb == 4'hF ? head.data : merge(model_read(head.addr), head.data, head.strb);
-      if (ram_word(head.addr) !== model[head.addr])
-        $fatal(1, "dma wdone of %h while its bank holds %h, expected %h", head.addr,
-               ram_word(head.addr), model[head.addr]);
+      bit drop;
+      // a drop completes without the bank in the cycle before the answer,
+      // so it is judged on the word as it was before that cycle's writes
+      drop = 0;
+      if (head.strb != 4'hF)
+        drop = seen_uncorr(pre_image.exists(head.addr) ? pre_image[head.addr] : model_read(head.addr));
+      if (dma_werr !== drop)
+        $fatal(1, "dma werr %b for the write of %h over %h, expected %b", dma_werr, head.addr,
+               model_read(head.addr), drop);
+      if (drop) begin
+        if (bank_write_last) $fatal(1, "dma write of %h in its bank after an uncorrectable read",
+                                    head.addr);
+        dma_wr_err++;
+      end else begin
+        if (!bank_write_last || bank_index_last != head.addr[WordW-1:2])
+          $fatal(1, "dma wdone of %h without its write in the bank one cycle earlier", head.addr);
+        if (head.strb != 4'hF) if (seen_corr(model_read(head.addr))) dma_wr_corr++;
+        if (head.strb == 4'hF) model[head.addr] = encode(head.data);
+        else model[head.addr] = encode(merge(read_value(model_read(head.addr)), head.data, head.strb));
+        if (head.inject) model[head.addr] ^= {37'd0, head.inject_double, 1'b1};
+        if (ram_code(head.addr) !== model[head.addr])
+          $fatal(1, "dma wdone of %h while its bank holds %h, expected %h", head.addr,
+                 ram_code(head.addr), model[head.addr]);
+      end
       if (head.strb != 4'hF) dma_partials++;
       dma_writes++;
     end else begin
-      if (dma_rdata !== model_read(head.addr))
-        $fatal(1, "dma data %h of %h, expected %h", dma_rdata, head.addr, model_read(head.addr));
+      logic [38:0] code;
+      code = model_read(head.addr);
+      if (dma_rdata !== read_value(code) || dma_rerr !== seen_uncorr(code))
+        $fatal(1, "dma data %h rerr %b of %h, expected %h rerr %b", dma_rdata, dma_rerr, head.addr,
+               read_value(code), seen_uncorr(code));
+      if (seen_corr(code)) dma_rd_corr++;
+      if (seen_uncorr(code)) dma_rd_err++;
       dma_reads++;
     end
+    checks++;
+  endtask
+
+  // a core read port one cycle after its grant
+  task automatic check_read(string port, bit expected, logic [38:0] code, logic [31:0] raw,
+                            logic [31:0] fixed, logic corr, logic uncorr,
+                            inout int unsigned corr_seen, inout int unsigned uncorr_seen);
+    if (!expected) begin
+      if (corr || uncorr) $fatal(1, "%s error flags without a read", port);
+      return;
+    end
+    if (raw !== code[31:0] || fixed !== read_value(code) || corr !== seen_corr(code) ||
+        uncorr !== seen_uncorr(code))
+      $fatal(1, "%s data %h fixed %h flags %b%b, word %h", port, raw, fixed, corr, uncorr, code);
+    if (seen_corr(code)) corr_seen++;
+    if (seen_uncorr(code)) uncorr_seen++;
     checks++;
   endtask
 
@@ -352,49 +477,149 @@ module tb_dtcm;
     bank_write_last = dma_bank_write;
     bank_index_last = dma_bank_index;
 
+    pre_image.delete();
+
+    // writes of the cycle before last have landed in the rams
+    foreach (landed[i])
+      if (ram_code(landed[i]) !== model_read(landed[i]))
+        $fatal(1, "word %h holds %h, expected %h", landed[i], ram_code(landed[i]),
+               model_read(landed[i]));
+    landed = landing;
+    landing.delete();
+
+    // walk, one row of every tile a cycle
+    if (walk_busy) begin
+      foreach (model[a]) if (a[12:2] == 11'(walk_rows)) model[a] = '0;
+      walk_rows++;
+      if (ld_gnt || rl_gnt || wr_done != '0 || dma_bank_write || u_dut.ram_en != '0)
+        $fatal(1, "bank access during the walk");
+      if (dma_queue.size() != 0) walk_waiters++;
+    end else if (walk_last) begin
+      if (!walk_cut && walk_rows != 2048) $fatal(1, "walk ended after %0d rows", walk_rows);
+      if (walk_rows == 2048) walks_done++;
+      walk_rows = 0;
+      walk_cut = 0;
+    end
+    if (walk_busy && !rst_n) walk_cut = 1;
+    walk_last = walk_busy;
+
+    // scrub writes carry the corrected value of the word as it is now
+    for (int k = 0; k < Banks; k++) begin
+      if (rst_n && u_dut.grant_scrub[k]) begin
+        logic [WordW-1:0] a;
+        logic [38:0] code;
+        a = {u_dut.scrub_index_reg, 2'(k)};
+        code = model_read(a);
+        if (error_kind(code) != 1)
+          $fatal(1, "scrub of word %h, which holds %h without a correctable error", a, code);
+        pre_image[a] = code;
+        model[a] = encode(corrected(code));
+        landing.push_back(a);
+        scrub_writes++;
+      end
+    end
+    if (u_dut.scrub_valid_reg && !u_dut.grant_scrub[u_dut.scrub_bank_reg] &&
+        u_dut.bank_store[u_dut.scrub_bank_reg] &&
+        u_dut.ram_addr[u_dut.scrub_bank_reg*13+:13] == u_dut.scrub_index_reg)
+      scrub_cancels++;
+
+    // the report of the reads two cycles earlier
     if (rst_n) begin
+      report_t entry;
+      entry.corr = 0;
+      entry.uncorr = 0;
+      for (int k = 0; k < Banks; k++) begin
+        if (u_dut.ram_en[k] && !u_dut.ram_we[k]) begin
+          logic [WordW-1:0] a;
+          a = {u_dut.ram_addr[k*13+:13], 2'(k)};
+          if (seen_corr(model_read(a))) begin
+            entry.corr++;
+            entry.any_addr.push_back(a);
+          end
+          if (seen_uncorr(model_read(a))) begin
+            entry.uncorr = 1;
+            entry.uncorr_addr.push_back(a);
+            entry.any_addr.push_back(a);
+          end
+        end
+      end
+      if (entry.corr > 1 || (entry.corr != 0 && entry.uncorr)) report_multi++;
+      if (reports.size() == 2) begin
+        report_t due;
+        due = reports.pop_back();
+        if (ecc_corr_count != 3'(due.corr) || ecc_uncorr != due.uncorr)
+          $fatal(1, "report %0d corrected, uncorrectable %b, expected %0d and %b", ecc_corr_count,
+                 ecc_uncorr, due.corr, due.uncorr);
+        if (due.uncorr && !(ecc_addr inside {due.uncorr_addr}))
+          $fatal(1, "report address %h is not an uncorrectable word read", ecc_addr);
+        if (!due.uncorr && due.corr != 0 && !(ecc_addr inside {due.any_addr}))
+          $fatal(1, "report address %h is not a corrected word read", ecc_addr);
+        checks++;
+      end
+      reports.push_front(entry);
+    end else begin
+      reports.delete();
+    end
+
+    // injection expected one cycle after the write that took it
+    if (rst_n && inject_done !== (inject_expect_done == cycle))
+      $fatal(1, "inject_done %b, expected %b", inject_done, inject_expect_done == cycle);
+
+    if (rst_n) begin
+      int inject_bank;
+      inject_bank = Banks;
+
       // read data one cycle after the grant
-      if (ld_expect) begin
-        if (ld_rdata !== ld_expect_data)
-          $fatal(1, "load data %h, expected %h", ld_rdata, ld_expect_data);
-        checks++;
-      end
-      if (rl_expect) begin
-        if (rl_rdata !== rl_expect_data)
-          $fatal(1, "retry data %h, expected %h", rl_rdata, rl_expect_data);
-        checks++;
-      end
+      check_read("load", ld_expect, ld_expect_code, ld_rdata, ld_rdata_fixed, ld_ecc_corr,
+                 ld_ecc_uncorr, ld_corr_seen, ld_uncorr_seen);
+      check_read("retry", rl_expect, rl_expect_code, rl_rdata, rl_rdata_fixed, rl_ecc_corr,
+                 rl_ecc_uncorr, rl_corr_seen, rl_uncorr_seen);
 
       // reads sample the model before this cycle's writes
       ld_expect = ld_valid && ld_gnt;
-      if (ld_expect) ld_expect_data = model_read(ld_addr);
+      if (ld_expect) ld_expect_code = model_read(ld_addr);
       rl_expect = rl_valid && rl_gnt;
-      if (rl_expect) rl_expect_data = model_read(rl_addr);
+      if (rl_expect) rl_expect_code = model_read(rl_addr);
 
-      // the primary load always gets its bank
-      if (ld_valid && ld_primary && !ld_gnt) $fatal(1, "primary load lost its bank");
+      // the primary load always gets its bank, except during the walk
+      if (ld_valid && ld_primary && !ld_gnt && !walk_busy) $fatal(1, "primary load lost its bank");
       if (ld_valid && !ld_primary && !ld_gnt) secondary_load_losses++;
 
-      // the primary drain waits only for the primary load
+      // the primary drain waits only for the primary load. A partial one reads
+      // in its first free cycle and writes in the first free cycle at least two
+      // cycles after that
       for (int c = 0; c < Ctx; c++) begin
         if (wr_done[c] && !wr_valid[c]) $fatal(1, "drain %0d done without a request", c);
-        if (wr_valid[c] && primary_valid && primary_ctx == 2'(c)) begin
+        if (wr_drop[c] && !wr_done[c]) $fatal(1, "drain %0d drop without done", c);
+        if (wr_valid[c] && primary_valid && primary_ctx == 2'(c) && !walk_busy) begin
           bit blocked;
-          int unsigned need;
+          bit due;
           blocked = (ld_valid && ld_primary && bank_of(ld_addr) == bank_of(wr_addr[c*WordW+:WordW]))
               || (rl_valid && rl_primary && bank_of(rl_addr) == bank_of(wr_addr[c*WordW+:WordW]));
-          need = (wr_strb[c*4+:4] == 4'hF) ? 1 : 2;
+          if (wr_strb[c*4+:4] == 4'hF) due = !blocked;
+          else if (wr_free[c] == 0) due = 0;
+          else if (wr_drop[c]) due = cycle >= wr_read_cycle[c] + 2;
+          else due = !blocked && cycle >= wr_read_cycle[c] + 2;
+          if (!blocked && wr_free[c] == 0) wr_read_cycle[c] = cycle;
           if (!blocked) wr_free[c]++;
-          if (wr_done[c] && wr_free[c] != need)
-            $fatal(1, "primary drain done after %0d free cycles, expected %0d", wr_free[c], need);
-          if (!wr_done[c] && !blocked && wr_free[c] >= need)
-            $fatal(1, "primary drain delayed by a lower-priority access");
+          if (wr_done[c] && !due)
+            $fatal(1, "primary drain %0d done before it was due", c);
+          if (!wr_done[c] && due)
+            $fatal(1, "primary drain %0d delayed by a lower-priority access", c);
         end
+      end
+
+      // a drop completes without the bank, so it is judged on the word as it
+      // was before this cycle's writes
+      for (int c = 0; c < Ctx; c++) begin
+        drop_expect[c] = 0;
+        if (wr_valid[c] && wr_done[c] && wr_strb[c*4+:4] != 4'hF)
+          drop_expect[c] = seen_uncorr(model_read(wr_addr[c*WordW+:WordW]));
       end
 
       // writes
       for (int c = 0; c < Ctx; c++) begin
-        if (wr_valid[c]) begin
+        if (wr_valid[c] && !walk_busy) begin
           wr_wait[c]++;
           if (check_dma_turn && wr_wait[c] > DrainTurnLimit)
             $fatal(1, "drain %0d waited %0d cycles behind secondary loads and dma", c, wr_wait[c]);
@@ -407,13 +632,54 @@ module tb_dtcm;
         end
         if (wr_valid[c] && wr_done[c]) begin
           logic [WordW-1:0] a;
+          logic [38:0] code;
+          bit partial;
           a = wr_addr[c*WordW+:WordW];
-          model[a] = merge(model_read(a), wr_data[c*32+:32], wr_strb[c*4+:4]);
-          if (wr_strb[c*4+:4] != 4'hF) sub_word_drains++;
+          partial = wr_strb[c*4+:4] != 4'hF;
+          code = '0;
+          if (partial) code = model_read(a);
+          if (wr_drop[c] !== drop_expect[c])
+            $fatal(1, "drain %0d drop %b on word %h holding %h", c, wr_drop[c], a, code);
+          if (!wr_drop[c]) begin
+            if (partial && seen_corr(code)) drain_corr_merges++;
+            if (model.exists(a)) pre_image[a] = model[a];
+            model[a] = encode(partial ? merge(read_value(code), wr_data[c*32+:32], wr_strb[c*4+:4])
+                                      : wr_data[c*32+:32]);
+            landing.push_back(a);
+            if (inject_pending && bank_of(a) < inject_bank) inject_bank = bank_of(a);
+          end else begin
+            drain_drops++;
+          end
+          if (partial) sub_word_drains++;
           wr_active[c] = 1'b0;
           wr_wait[c]   = 0;
           wr_free[c]   = 0;
         end
+      end
+
+      // the dma write in its bank, the oldest access
+      if (dma_bank_write && inject_pending && bank_of(dma_queue[0].addr) < inject_bank)
+        inject_bank = bank_of(dma_queue[0].addr);
+
+      // the lowest bank written takes the injection
+      if (inject_bank < Banks) begin
+        bit taken_by_dma;
+        taken_by_dma = dma_bank_write && bank_of(dma_queue[0].addr) == 2'(inject_bank);
+        if (taken_by_dma) begin
+          dma_queue[0].inject = 1;
+          dma_queue[0].inject_double = inject_double;
+          injections_dma++;
+        end else begin
+          foreach (landing[i]) begin
+            if (bank_of(landing[i]) == 2'(inject_bank)) begin
+              model[landing[i]] ^= {37'd0, inject_double, 1'b1};
+            end
+          end
+          injections_drain++;
+        end
+        if (inject_double) injections_double++;
+        inject_pending = 0;
+        inject_expect_done = cycle + 1;
       end
 
       // the port accepts whenever fewer than two accesses wait to be
@@ -422,12 +688,12 @@ module tb_dtcm;
       if (dma_gnt !== (dma_req && dma_queue.size() < 2))
         $fatal(1, "dma grant %b with %0d accesses waiting for a bank", dma_gnt, dma_queue.size());
       if (dma_queue.size() == 2) skid_full_cycles++;
-      if (dma_req) begin
+      if (dma_req && !walk_busy) begin
         dma_port_wait++;
         if (dma_port_wait > max_wait_limit) $fatal(1, "dma port blocked for %0d cycles", dma_port_wait);
       end
       if (dma_req && dma_gnt) begin
-        dma_queue.push_back('{dma_we, dma_addr, dma_wdata, dma_wstrb, cycle, check_dma_stream});
+        dma_queue.push_back('{dma_we, dma_addr, dma_wdata, dma_wstrb, cycle, check_dma_stream, 0, 0});
         if (dma_queue.size() + (dma_rvalid || dma_wdone) > dma_most_outstanding)
           dma_most_outstanding = dma_queue.size() + (dma_rvalid || dma_wdone);
         dma_active = 1'b0;
@@ -435,17 +701,20 @@ module tb_dtcm;
       end
 
       // the access in the request register
-      if (u_dut.dma_valid_reg) begin
+      if (u_dut.dma_valid_reg && !walk_busy) begin
         dma_wait++;
         if (dma_wait > max_wait_limit) $fatal(1, "dma starved for %0d cycles", dma_wait);
       end
       if (u_dut.dma_finish) dma_wait = 0;
 
       // a full-word dma access waits at most one cycle behind the secondaries,
-      // and one more behind a restarted read-modify-write of its word
+      // and two more behind a restarted read-modify-write of its word (the
+      // cycle after its read and its write)
       if (check_dma_turn && u_dut.dma_valid_reg && u_dut.grant_dma == '0) begin
         dma_blocked++;
-        if (dma_blocked > 2) $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
+        if (dma_blocked > dma_blocked_worst) dma_blocked_worst = dma_blocked;
+        if (dma_blocked > DmaLossLimit)
+          $fatal(1, "dma blocked by secondaries for %0d cycles", dma_blocked);
       end else begin
         dma_blocked = 0;
       end
@@ -453,7 +722,7 @@ module tb_dtcm;
           (rl_valid && !rl_primary && u_dut.grant_dma[bank_of(rl_addr)]))
         dma_over_loads++;
 
-      if (rl_valid) begin
+      if (rl_valid && !walk_busy) begin
         rl_wait++;
         if (rl_wait > max_wait_limit) $fatal(1, "retry load starved");
       end
@@ -894,6 +1163,500 @@ module tb_dtcm;
     sweep_check();
   endtask
 
+  // backdoor write, used to plant errors and to read never-written words
+  task automatic ram_poke(logic [WordW-1:0] a, logic [38:0] code);
+    logic [10:0] row = a[12:2];
+    case ({a[1:0], a[14:13]})
+      4'd0: u_dut.g_bank[0].g_tile[0].u_ram.mem[row] = code;
+      4'd1: u_dut.g_bank[0].g_tile[1].u_ram.mem[row] = code;
+      4'd2: u_dut.g_bank[0].g_tile[2].u_ram.mem[row] = code;
+      4'd3: u_dut.g_bank[0].g_tile[3].u_ram.mem[row] = code;
+      4'd4: u_dut.g_bank[1].g_tile[0].u_ram.mem[row] = code;
+      4'd5: u_dut.g_bank[1].g_tile[1].u_ram.mem[row] = code;
+      4'd6: u_dut.g_bank[1].g_tile[2].u_ram.mem[row] = code;
+      4'd7: u_dut.g_bank[1].g_tile[3].u_ram.mem[row] = code;
+      4'd8: u_dut.g_bank[2].g_tile[0].u_ram.mem[row] = code;
+      4'd9: u_dut.g_bank[2].g_tile[1].u_ram.mem[row] = code;
+      4'd10: u_dut.g_bank[2].g_tile[2].u_ram.mem[row] = code;
+      4'd11: u_dut.g_bank[2].g_tile[3].u_ram.mem[row] = code;
+      4'd12: u_dut.g_bank[3].g_tile[0].u_ram.mem[row] = code;
+      4'd13: u_dut.g_bank[3].g_tile[1].u_ram.mem[row] = code;
+      4'd14: u_dut.g_bank[3].g_tile[2].u_ram.mem[row] = code;
+      default: u_dut.g_bank[3].g_tile[3].u_ram.mem[row] = code;
+    endcase
+  endtask
+
+  // flips one or two codeword bits of a word in the ram and in the model
+  task automatic plant(logic [WordW-1:0] a, bit double_error);
+    logic [38:0] mask;
+    int unsigned first = $urandom % 39;
+    int unsigned second;
+    mask = 39'd1 << first;
+    if (double_error) begin
+      do second = $urandom % 39; while (second == first);
+      mask |= 39'd1 << second;
+    end
+    model[a] = model_read(a) ^ mask;
+    ram_poke(a, model[a]);
+  endtask
+
+  // a full-word rewrite of every hot word removes what earlier rounds left
+  task automatic clean_hot_words();
+    for (int id = 0; id < HotWords; id++) dma_access(1, hot_addr(id), $urandom, 4'hF);
+    wait_quiet();
+  endtask
+
+  // a hot word without an error, rewritten whole if it has one
+  task automatic clean_word(output logic [WordW-1:0] a);
+    a = hot_addr($urandom % HotWords);
+    if (error_kind(model_read(a)) != 0) begin
+      dma_access(1, a, $urandom, 4'hF);
+      wait_quiet();
+    end
+  endtask
+
+  task automatic wait_scrub_idle();
+    int unsigned n = 0;
+    while (u_dut.scrub_valid_reg) begin
+      @(negedge clk);
+      n++;
+      if (n > 100) $fatal(1, "scrub not written back in %0d cycles with the banks free", n);
+    end
+  endtask
+
+  task automatic load_once(logic [WordW-1:0] a, bit primary);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= primary;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_valid <= 1'b0;
+  endtask
+
+  task automatic retry_once(logic [WordW-1:0] a, bit primary);
+    @(negedge clk);
+    rl_active = 1'b1;
+    rl_valid <= 1'b1;
+    rl_primary <= primary;
+    rl_addr <= a;
+    rl_wait = 0;
+    while (rl_active) begin
+      @(negedge clk);
+      rl_valid <= rl_active;
+    end
+  endtask
+
+  task automatic drain_once(int unsigned c, logic [WordW-1:0] a, logic [31:0] data,
+                            logic [3:0] strb);
+    @(negedge clk);
+    wr_active[c] = 1'b1;
+    wr_addr[c*WordW+:WordW] <= a;
+    wr_data[c*32+:32] <= data;
+    wr_strb[c*4+:4] <= strb;
+    wr_wait[c] = 0;
+    wr_free[c] = 0;
+    wr_valid <= wr_active;
+    while (wr_active[c]) begin
+      @(negedge clk);
+      wr_valid <= wr_active;
+    end
+  endtask
+
+  // every reader meets a single and a double error
+  task automatic reader_round(int unsigned reader, bit double_error);
+    logic [WordW-1:0] a;
+    bit plain_read;
+    wait_quiet();
+    clean_word(a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, double_error);
+    plain_read = reader <= 4;
+    case (reader)
+      0: load_once(a, 1'b1);
+      1: load_once(a, 1'b0);
+      2: retry_once(a, 1'b1);
+      3: retry_once(a, 1'b0);
+      4: dma_access(0, a, 32'd0, 4'd0);
+      5: drain_once(1 + $urandom % (Ctx - 1), a, $urandom, random_strb(0));
+      6: drain_once(primary_ctx, a, $urandom, random_strb(0));
+      7: dma_access(1, a, $urandom, random_strb(0));
+      8: drain_once($urandom % Ctx, a, $urandom, 4'hF);
+      default: dma_access(1, a, $urandom, 4'hF);
+    endcase
+    wait_quiet();
+    wait_scrub_idle();
+    // a plain read of a single error is written back by the scrub, every
+    // other word keeps its error or was rewritten whole
+    if (plain_read && !double_error && ecc_en && error_kind(model_read(a)) != 0)
+      $fatal(1, "single error of word %h not scrubbed after reader %0d", a, reader);
+    if (ram_code(a) !== model_read(a))
+      $fatal(1, "word %h holds %h after reader %0d, expected %h", a, ram_code(a), reader,
+             model_read(a));
+    mode = ModeIdle;
+  endtask
+
+  // one requester's read-modify-writes back to back on one word: the next
+  // byte store is presented in the cycle after the done of the one before
+  task automatic drain_burst_round(int unsigned c, int unsigned stores);
+    logic [WordW-1:0] a;
+    int unsigned left = stores;
+    a = hot_addr($urandom % HotWords);
+    wait_quiet();
+    mode = ModeDirected;
+    @(negedge clk);
+    wr_active[c] = 1'b1;
+    wr_addr[c*WordW+:WordW] <= a;
+    wr_data[c*32+:32] <= $urandom;
+    wr_strb[c*4+:4] <= 4'b0001 << ($urandom % 4);
+    wr_valid <= wr_active;
+    while (left != 0) begin
+      @(negedge clk);
+      if (!wr_active[c]) begin
+        left--;
+        if (left != 0) begin
+          wr_active[c] = 1'b1;
+          wr_data[c*32+:32] <= $urandom;
+          wr_strb[c*4+:4] <= 4'b0001 << ($urandom % 4);
+          wr_wait[c] = 0;
+          wr_free[c] = 0;
+        end
+      end
+      wr_valid <= wr_active;
+      // dma and a second context touch the word now and then
+      if (!dma_active && $urandom % 4 == 0) begin
+        dma_active = 1'b1;
+        dma_we <= 1'b1;
+        dma_addr <= a;
+        dma_wdata <= $urandom;
+        dma_wstrb <= random_strb(1);
+      end
+      dma_req <= dma_active;
+    end
+    wait_quiet();
+    if (ram_code(a) !== model_read(a)) $fatal(1, "word %h lost a byte store", a);
+    mode = ModeIdle;
+  endtask
+
+  // byte-wide dma writes into one word, presented back to back
+  task automatic dma_byte_round(bit with_drain);
+    logic [WordW-1:0] a;
+    int unsigned sent = 0;
+    a = hot_addr($urandom % HotWords);
+    wait_quiet();
+    mode = ModeDirected;
+    @(negedge clk);
+    if (with_drain) begin
+      wr_active[2] = 1'b1;
+      wr_addr[2*WordW+:WordW] <= a;
+      wr_data[2*32+:32] <= $urandom;
+      wr_strb[2*4+:4] <= random_strb(0);
+      wr_wait[2] = 0;
+    end
+    while (sent < 8) begin
+      if (!dma_active) begin
+        dma_active = 1'b1;
+        dma_we <= 1'b1;
+        dma_addr <= a;
+        dma_wdata <= $urandom;
+        dma_wstrb <= 4'b0001 << (sent % 4);
+        sent++;
+      end
+      dma_req <= 1'b1;
+      wr_valid <= wr_active;
+      @(negedge clk);
+    end
+    dma_req <= dma_active;
+    wait_quiet();
+    if (ram_code(a) !== model_read(a)) $fatal(1, "word %h lost a byte of a dma burst", a);
+    mode = ModeIdle;
+  endtask
+
+  // a scrub loaded by a primary load, held off by further primary loads of
+  // its bank, and overtaken by a dma write or by the primary's drain
+  task automatic scrub_cancel_round(bit by_dma);
+    logic [WordW-1:0] a;
+    logic [WordW-1:0] other;
+    int unsigned cancels_before = scrub_cancels;
+    int unsigned writes_before = scrub_writes;
+    wait_quiet();
+    clean_word(a);
+    do other = hot_in_bank(bank_of(a)); while (other == a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, 1'b0);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_addr <= other;
+    if (by_dma) begin
+      dma_active = 1'b1;
+      dma_we <= 1'b1;
+      dma_addr <= a;
+      dma_wdata <= $urandom;
+      dma_wstrb <= 4'hF;
+      dma_req <= 1'b1;
+    end else begin
+      wr_active[primary_ctx] = 1'b1;
+      wr_addr[primary_ctx*WordW+:WordW] <= a;
+      wr_data[primary_ctx*32+:32] <= $urandom;
+      wr_strb[primary_ctx*4+:4] <= 4'hF;
+      wr_valid <= wr_active;
+    end
+    repeat (4) begin
+      @(negedge clk);
+      dma_req  <= dma_active;
+      wr_valid <= wr_active;
+    end
+    if (!u_dut.scrub_valid_reg) $fatal(1, "scrub register not loaded by a corrected load");
+    ld_valid <= 1'b0;
+    wait_quiet();
+    wait_scrub_idle();
+    if (scrub_cancels != cancels_before + 1 || scrub_writes != writes_before)
+      $fatal(1, "scrub of %h not cancelled by the %s write", a, by_dma ? "dma" : "drain");
+    mode = ModeIdle;
+  endtask
+
+  // two single errors read back to back: the second is corrected for its
+  // reader and reported, but stays in the ram
+  task automatic scrub_full_round();
+    logic [WordW-1:0] a;
+    logic [WordW-1:0] b;
+    int unsigned writes_before = scrub_writes;
+    wait_quiet();
+    clean_word(a);
+    do clean_word(b); while (b == a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, 1'b0);
+    plant(b, 1'b0);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_addr <= b;
+    @(negedge clk);
+    ld_valid <= 1'b0;
+    wait_quiet();
+    wait_scrub_idle();
+    if (scrub_writes != writes_before + 1 || error_kind(model_read(a)) != 0 ||
+        error_kind(model_read(b)) != 1)
+      $fatal(1, "full scrub register: %0d scrub writes, errors %0d and %0d left", scrub_writes -
+             writes_before, error_kind(model_read(a)), error_kind(model_read(b)));
+    scrub_refused++;
+    mode = ModeIdle;
+  endtask
+
+  // the walk with dma, drains and loads waiting
+  task automatic walk_round(bit with_traffic);
+    int unsigned waited = 0;
+    wait_quiet();
+    mode = ModeDirected;
+    @(negedge clk);
+    walk_start <= 1'b1;
+    @(negedge clk);
+    walk_start <= 1'b0;
+    if (!walk_busy) $fatal(1, "walk did not start");
+    if (with_traffic) begin
+      dma_access(1, hot_addr($urandom % HotWords), $urandom, random_strb(1));
+      @(negedge clk);
+      dma_active = 1'b1;
+      dma_we <= 1'b0;
+      dma_addr <= hot_addr($urandom % HotWords);
+      dma_req <= 1'b1;
+      wr_active[1] = 1'b1;
+      wr_addr[WordW+:WordW] <= hot_addr($urandom % HotWords);
+      wr_data[32+:32] <= $urandom;
+      wr_strb[4+:4] <= random_strb(1);
+      wr_wait[1] = 0;
+      wr_valid <= wr_active;
+      ld_valid <= 1'b1;
+      ld_primary <= 1'b1;
+      ld_addr <= hot_addr($urandom % HotWords);
+    end
+    while (walk_busy) begin
+      @(negedge clk);
+      wr_valid <= wr_active;
+      dma_req  <= dma_active;
+      waited++;
+      if (waited > 2100) $fatal(1, "walk did not end");
+    end
+    ld_valid <= 1'b0;
+    wait_quiet();
+    for (int id = 0; id < HotWords; id++)
+      if (!with_traffic && ram_code(hot_addr(id)) !== '0)
+        $fatal(1, "word %h holds %h after the walk", hot_addr(id), ram_code(hot_addr(id)));
+    mode = ModeIdle;
+  endtask
+
+  // reset in mid-walk or with a scrub waiting, then an access in the first
+  // cycle after reset
+  task automatic reset_ecc_round(bit mid_walk);
+    logic [WordW-1:0] a;
+    wait_quiet();
+    wait_scrub_idle();
+    mode = ModeDirected;
+    if (mid_walk) begin
+      @(negedge clk);
+      walk_start <= 1'b1;
+      @(negedge clk);
+      walk_start <= 1'b0;
+      repeat (1 + $urandom % 2040) @(negedge clk);
+    end else begin
+      clean_word(a);
+      plant(a, 1'b0);
+      @(negedge clk);
+      ld_valid <= 1'b1;
+      ld_primary <= 1'b1;
+      ld_addr <= a;
+      // the primary keeps the bank, so the scrub waits
+      @(negedge clk);
+      ld_addr <= hot_in_bank(bank_of(a));
+      repeat (3) @(negedge clk);
+      if (!u_dut.scrub_valid_reg) $fatal(1, "scrub register not loaded before the reset");
+    end
+    rst_n = 1'b0;
+    ld_valid <= 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    dma_active = 1'b1;
+    dma_req <= 1'b1;
+    dma_we <= 1'b1;
+    dma_addr <= hot_addr($urandom % HotWords);
+    dma_wdata <= $urandom;
+    dma_wstrb <= 4'hF;
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= hot_addr($urandom % HotWords);
+    @(negedge clk);
+    ld_valid <= 1'b0;
+    dma_req  <= 1'b0;
+    if (dma_active) $fatal(1, "dma not accepted in the first cycle after reset");
+    if (walk_busy || u_dut.scrub_valid_reg) $fatal(1, "walk or scrub survived the reset");
+    wait_quiet();
+    mode = ModeIdle;
+  endtask
+
+  // injection into the lowest bank of the writes of one cycle. A dma write
+  // presented one cycle ahead of the drains reaches its bank with them
+  task automatic inject_round(bit double_error, int unsigned writers, bit with_dma);
+    logic [WordW-1:0] a[Ctx];
+    bit [Banks-1:0] used;
+    int unsigned n = 0;
+    wait_quiet();
+    mode = ModeDirected;
+    used = '0;
+    for (int c = 0; c < writers; c++) begin
+      int unsigned bank;
+      do bank = $urandom % Banks; while (used[bank]);
+      used[bank] = 1'b1;
+      a[c] = hot_in_bank(bank);
+    end
+    @(negedge clk);
+    inject_arm = 1'b1;
+    inject_double = double_error;
+    inject_pending = 1;
+    if (with_dma) begin
+      dma_active = 1'b1;
+      dma_we <= 1'b1;
+      dma_addr <= hot_addr($urandom % HotWords);
+      dma_wdata <= $urandom;
+      dma_wstrb <= 4'hF;
+      dma_req <= 1'b1;
+      @(negedge clk);
+      dma_req <= dma_active;
+    end
+    for (int c = 0; c < writers; c++) begin
+      wr_active[c] = 1'b1;
+      wr_addr[c*WordW+:WordW] <= a[c];
+      wr_data[c*32+:32] <= $urandom;
+      wr_strb[c*4+:4] <= 4'hF;
+      wr_wait[c] = 0;
+      wr_free[c] = 0;
+    end
+    wr_valid <= wr_active;
+    while (wr_active != '0 || dma_active) begin
+      @(negedge clk);
+      wr_valid <= wr_active;
+      dma_req  <= dma_active;
+      n++;
+      if (n > 100) $fatal(1, "injection round did not finish");
+    end
+    wait_quiet();
+    repeat (2) @(negedge clk);
+    if (inject_pending || inject_arm) $fatal(1, "injection not taken");
+    sweep_check();
+    mode = ModeIdle;
+  endtask
+
+  // a scrub that waits while the injection is armed writes without it, and
+  // a later drain takes the injection
+  task automatic inject_scrub_round(bit double_error);
+    logic [WordW-1:0] a;
+    logic [WordW-1:0] other;
+    int unsigned writes_before = scrub_writes;
+    wait_quiet();
+    clean_word(a);
+    do other = hot_in_bank(bank_of(a)); while (other == a);
+    wait_scrub_idle();
+    mode = ModeDirected;
+    plant(a, 1'b0);
+    @(negedge clk);
+    ld_valid <= 1'b1;
+    ld_primary <= 1'b1;
+    ld_addr <= a;
+    @(negedge clk);
+    ld_addr <= other;
+    repeat (3) @(negedge clk);
+    inject_arm = 1'b1;
+    inject_double = double_error;
+    inject_pending = 1;
+    @(negedge clk);
+    ld_valid <= 1'b0;
+    repeat (3) @(negedge clk);
+    if (scrub_writes != writes_before + 1 || !inject_pending)
+      $fatal(1, "scrub under an armed injection: %0d writes, injection pending %b",
+             scrub_writes - writes_before, inject_pending);
+    mode = ModeIdle;
+    drain_once(1, hot_addr($urandom % HotWords), $urandom, 4'hF);
+    wait_quiet();
+    repeat (2) @(negedge clk);
+    if (inject_pending || inject_arm) $fatal(1, "injection not taken by the drain");
+    mode = ModeIdle;
+  endtask
+
+  // the arm bit is cleared by the done pulse, as the register block does
+  always @(negedge clk) if (rst_n && inject_done) inject_arm = 1'b0;
+
+  // a partial write into a word never written reads random check bits
+  task automatic unwritten_round(bit use_dma);
+    logic [WordW-1:0] a;
+    int unsigned drops_before = drain_drops + dma_wr_err;
+    a = {13'(5000 + $urandom % 3000), 2'($urandom % 4)};
+    if (model.exists(a)) return;
+    wait_quiet();
+    mode = ModeDirected;
+    // power-up contents are undefined, random here
+    model[a] = {7'($urandom), 32'($urandom)};
+    ram_poke(a, model[a]);
+    if (use_dma) dma_access(1, a, $urandom, random_strb(0));
+    else drain_once($urandom % Ctx, a, $urandom, random_strb(0));
+    wait_quiet();
+    if (ram_code(a) !== model[a]) $fatal(1, "word %h holds %h, expected %h", a, ram_code(a), model[a]);
+    if (drain_drops + dma_wr_err != drops_before) unwritten_uncorr++;
+    mode = ModeIdle;
+  endtask
+
+  // plants errors in a few hot words ahead of random traffic
+  task automatic plant_some(int unsigned n);
+    wait_quiet();
+    wait_scrub_idle();
+    repeat (n) plant(hot_addr($urandom % HotWords), $urandom % 3 == 0);
+  endtask
+
   initial begin
     primary_ctx = 0;
     primary_valid = 1'b1;
@@ -993,6 +1756,67 @@ module tb_dtcm;
       wait_quiet();
     end
     sweep_check();
+
+    // error checking
+    clean_hot_words();
+    for (int r = 0; r < 10; r++) for (int d = 0; d < 2; d++) repeat (4) reader_round(r, d == 1);
+    for (int n = 0; n < 20; n++) begin
+      drain_burst_round($urandom % Ctx, 4 + $urandom % 6);
+      dma_byte_round(n % 2 == 1);
+    end
+    for (int n = 0; n < 10; n++) begin
+      scrub_cancel_round(1);
+      scrub_cancel_round(0);
+      scrub_full_round();
+    end
+    for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
+    walk_round(0);
+    for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
+    walk_round(1);
+    walk_round(1);
+    for (int n = 0; n < 8; n++) reset_ecc_round(n % 2 == 0);
+    clean_hot_words();
+    for (int n = 0; n < 40; n++) inject_round(n % 2 == 1, n % 5, n % 5 == 0 || n % 3 == 0);
+    for (int n = 0; n < 4; n++) inject_scrub_round(n % 2 == 1);
+    clean_hot_words();
+
+    // checking off, then on again over the words it left
+    ecc_en = 1'b0;
+    for (int n = 0; n < 10; n++) begin
+      plant_some(6);
+      random_phase(1000, 2'(n % 4), 1'b1);
+    end
+    for (int r = 0; r < 10; r++) reader_round(r, r % 2 == 1);
+    wait_quiet();
+    ecc_en = 1'b1;
+    random_phase(2000, 2'd1, 1'b1);
+
+    // random traffic over planted errors
+    for (int n = 0; n < 40; n++) begin
+      plant_some(6);
+      random_phase(1500, 2'(n % 4), n % 5 != 4);
+    end
+
+    $display("loads corrected %0d, uncorrectable %0d; retries %0d, %0d", ld_corr_seen,
+             ld_uncorr_seen, rl_corr_seen, rl_uncorr_seen);
+    $display("drain merges of corrected words %0d, drains dropped %0d", drain_corr_merges,
+             drain_drops);
+    $display("dma reads corrected %0d, rerr %0d; partial writes corrected %0d, werr %0d",
+             dma_rd_corr, dma_rd_err, dma_wr_corr, dma_wr_err);
+    $display("scrub writes %0d, cancelled %0d, refused while full %0d, reports of several words %0d",
+             scrub_writes, scrub_cancels, scrub_refused, report_multi);
+    $display("walks %0d, cycles of dma waiting on a walk %0d, unwritten words reported %0d",
+             walks_done, walk_waiters, unwritten_uncorr);
+    $display("injections into drains %0d, into dma %0d, double %0d", injections_drain,
+             injections_dma, injections_double);
+    $display("dma losses in a row at most %0d, bound %0d", dma_blocked_worst, DmaLossLimit);
+    if (ld_corr_seen == 0 || ld_uncorr_seen == 0 || rl_corr_seen == 0 || rl_uncorr_seen == 0 ||
+        drain_corr_merges == 0 || drain_drops == 0 || dma_rd_corr == 0 || dma_rd_err == 0 ||
+        dma_wr_corr == 0 || dma_wr_err == 0 || scrub_writes == 0 || scrub_cancels == 0 ||
+        scrub_refused == 0 || report_multi == 0 || walks_done == 0 || walk_waiters == 0 ||
+        unwritten_uncorr == 0 || injections_drain == 0 || injections_dma == 0 ||
+        injections_double == 0)
+      $fatal(1, "traffic did not reach every error case");
 
     if (sub_word_drains == 0 || dma_partials == 0 || secondary_load_losses == 0 || dma_over_loads == 0)
       $fatal(1, "traffic did not reach the read-modify-write and conflict cases");
