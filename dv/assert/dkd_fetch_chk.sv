@@ -31,7 +31,11 @@ module dkd_fetch_chk #(
     input logic [             `DKD_CTX_W-1:0] s_pb_ctx,
     input logic                               p_pb_push,
     input logic                               s_pb_push,
-    input logic [              C*COUNT_W-1:0] buf_count
+    input logic [              C*COUNT_W-1:0] buf_count,
+    input logic                               p_hold,
+    input logic                               s_hold,
+    input logic                               p_itcm_corr,
+    input logic                               s_itcm_corr
 );
 
   // port s never serves the primary, and one context is fetched by one port
@@ -43,6 +47,21 @@ module dkd_fetch_chk #(
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(p_pb_push && s_pb_push && p_pb_ctx == s_pb_ctx));
+
+  // a port does not fetch while its corrected packet returns to f2, and a correction holds only
+  // its own port
+  a_p_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold |-> !p_fire);
+  a_s_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) s_hold |-> !s_fire);
+  a_p_hold_own :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold |-> $past(p_itcm_corr));
+  a_s_hold_own :
+  assert property (@(posedge clk) disable iff (!rst_n) s_hold |-> $past(s_itcm_corr));
+  c_p_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) p_hold);
+  c_s_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) s_hold);
 
   // a head carries the compare with the breakpoints of the cycle before
   function automatic logic bp_match(int ctx_index, logic [31:0] pc, logic [NBP*28-1:0] addr,
@@ -134,5 +153,9 @@ bind dkd_fetch dkd_fetch_chk u_fetch_chk (
     .s_pb_ctx         (s_pb_ctx),
     .p_pb_push        (p_pb_push),
     .s_pb_push        (s_pb_push),
-    .buf_count        (buf_count)
+    .buf_count        (buf_count),
+    .p_hold           (p_hold),
+    .s_hold           (s_hold),
+    .p_itcm_corr      (p_itcm_corr),
+    .s_itcm_corr      (s_itcm_corr)
 );

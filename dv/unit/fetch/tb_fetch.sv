@@ -1053,6 +1053,7 @@ module tb_fetch;
     dma_req_t reqs[$];
     int start;
     int busy_cycles;
+    int fetch_cycles;
     bit [77:0] nop_words = model_words({Nop, Nop});
     bit [77:0] kept;
 
@@ -1084,6 +1085,29 @@ module tb_fetch;
     $display("walk: %0d cycles, every pair a nop pair with clear valid bits, dma served after it",
              busy_cycles);
 
+    // a walk while the primary fetches waits in each cycle that a fetch port reads
+    start_run(1, 0, 0);
+    unchecked = 1;
+    repeat (5) @(negedge clk);
+    itcm_walk_start = 1'b1;
+    @(negedge clk);
+    itcm_walk_start = 1'b0;
+    start = cycle;
+    fetch_cycles = 0;
+    while (itcm_walk_busy) begin
+      @(posedge clk);
+      if (u_fetch.u_itcm.p_req || u_fetch.u_itcm.s_gnt) fetch_cycles++;
+      @(negedge clk);
+    end
+    busy_cycles = cycle - start;
+    running[0] = 0;
+    ctx_fetch_en = '0;
+    unchecked = 0;
+    repeat (10) @(negedge clk);
+    if (fetch_cycles < 100 || busy_cycles < 2047 + fetch_cycles || busy_cycles > 2049 + fetch_cycles)
+      $fatal(1, "walk with fetch took %0d cycles, %0d of them fetch", busy_cycles, fetch_cycles);
+    $display("walk: %0d cycles beside %0d primary fetch cycles", busy_cycles, fetch_cycles);
+
     // reset in the middle of a walk ends it, with an access in the first cycle after reset
     pair_set(32'h0000_FFF8, model_words(64'h1234_5678_9ABC_DEF0));
     kept = pair_get(32'h0000_FFF8);
@@ -1106,6 +1130,27 @@ module tb_fetch;
     expect_pair(32'h0000_FFF8, kept, "row after the reset of a walk");
     expect_pair(32'h0000_0400, nop_words, "row before the reset of a walk");
     $display("walk: reset at %0d cycles ends it, rows beyond kept", 300);
+  endtask
+
+  // single errors planted now and then into clean code pairs while a run goes on
+  bit planting;
+  int planted;
+
+  task automatic plant_traffic(bit with_primary);
+    bit [31:0] keys[$];
+    foreach (prog_kind[a]) if (with_primary || a >= Ctx1Start) keys.push_back(a);
+    while (planting) begin
+      automatic bit [31:0] pair = keys[$urandom_range(0, keys.size() - 1)] + 32'(8 * $urandom_range(0, 1));
+      repeat ($urandom_range(5, 30)) @(negedge clk);
+      if (planting && pair_get(pair) == model_words(image_pair(pair))) begin
+        plant(pair, $urandom_range(0, 73));
+        planted++;
+      end
+    end
+  endtask
+
+  task automatic restore_image();
+    foreach (image[a]) if (a[2] == 1'b0) pair_set(a, model_words(image_pair(a)));
   endtask
 
   task automatic start_run(int index, bit with_others, bit measure);
@@ -1187,6 +1232,8 @@ module tb_fetch;
     itcm_walk_start = 1'b0;
     greedy = 0;
     unchecked = 0;
+    planting = 0;
+    planted = 0;
     bad_fetch_faults = 0;
     ecc_trace_cycle = TraceLen;
     corr_total = 0;
@@ -1309,7 +1356,63 @@ module tb_fetch;
     if (bp_hits < 100) $fatal(1, "breakpoint flag set on only %0d of %0d heads", bp_hits, bp_heads);
     $display("breakpoints: %0d writes, flag set on %0d of %0d heads checked", bp_writes, bp_hits, bp_heads);
 
-    // error checking
+    // run 3: run 1 again with single errors in the secondaries' code, the primary unchanged
+    pops = '{default: 0};
+    start_run(1, 1, 1);
+    clear_report();
+    planted = 0;
+    planting = 1;
+    dma_on = 1;
+    fork
+      dma_traffic();
+      plant_traffic(0);
+    join_none
+    repeat (RunCycles + 2) @(negedge clk);
+    planting = 0;
+    dma_on = 0;
+    wait (!dma_busy);
+    measuring = 0;
+    repeat (40) @(negedge clk);
+    for (int t = 0; t < RunCycles; t++) begin
+      if (trace[0][t][32] != trace[1][t][32] || (trace[0][t][32] && trace[0][t] != trace[1][t])) begin
+        $fatal(1, "primary head with secondary errors differs at cycle %0d: alone %h, shared %h", t,
+               trace[0][t], trace[1][t]);
+      end
+    end
+    for (int ctx = 1; ctx < C; ctx++)
+      if (pops[ctx] < 50) $fatal(1, "ctx %0d made little progress with errors (%0d pops)", ctx, pops[ctx]);
+    if (corr_total < 10 || uncorr_total != 0)
+      $fatal(1, "%0d planted errors gave %0d corrections, %0d uncorrectable", planted, corr_total,
+             uncorr_total);
+    $display("errors in the secondaries' code: %0d planted, %0d corrected, primary unchanged", planted,
+             corr_total);
+    restore_image();
+
+    // run 4: switching primary with single errors in every context's code
+    pops = '{default: 0};
+    start_run(1, 1, 0);
+    clear_report();
+    planted = 0;
+    planting = 1;
+    switching = 1;
+    dma_on = 1;
+    fork
+      dma_traffic();
+      plant_traffic(1);
+    join_none
+    repeat (RunCycles) @(negedge clk);
+    planting = 0;
+    dma_on = 0;
+    wait (!dma_busy);
+    switching = 0;
+    repeat (40) @(negedge clk);
+    for (int ctx = 0; ctx < C; ctx++)
+      if (pops[ctx] < 50) $fatal(1, "ctx %0d made little progress with errors and switches", ctx);
+    if (corr_total < 10 || uncorr_total != 0) $fatal(1, "switching run with errors: %0d corrected", corr_total);
+    $display("errors with switches: %0d planted, %0d corrected", planted, corr_total);
+    restore_image();
+
+    // error checking, directed
     fetch_error_tests();
     dma_error_tests();
     walk_tests();
