@@ -305,24 +305,96 @@ The packet then traps at WB with the cause and ``mtval`` that the instruction
 set gives for an MPU fault. A watchpoint hit is decided in EX1
 and takes the place of the MPU fault.
 
-The D-TCM is four banks interleaved on word address, each 32 KB of 32-bit
-words with seven spare bits per word. The RAM has no write mask, so every
-sub-word write, from a store or from DMA, is a read-modify-write. When a
-higher-priority access takes the bank between the read and the write, the
-read-modify-write keeps its read word and writes in the next cycle the bank is
-free to it. It starts again from its read only if another writer wrote the same
-word in between, and DMA can make it start again only once. The order on a bank and the turns between DMA, secondary
-loads and secondary drains are given with the AXI slave in the interface
-description. The rules of the D-TCM pipeline are model-checked, as the load/store
-pipeline model description says.
+The D-TCM is four banks interleaved on word address, each 32 KB of 39-bit
+codewords, 32 data bits and 7 check bits. Each bank is four tiles of one
+2048x39 macro, the tile selected by word address bits 14:13 and the row by
+bits 12:2 (instances ``g_bank[b].g_tile[t].u_ram``). Every bank has its own
+decoder on its RAM output and its own encoder, and no encoder sits between a
+request register and the macro pins. A full-word drain writes the check bits
+that the store buffer entry carries, a full-word DMA write those made at the
+DMA port ahead of the skid register, and a read-modify-write the word that it
+encoded into its own register.
+
+A load reads in EX1 and gets the raw word in EX2 as before, with the corrected
+word and the error flags from the bank's decoder beside it, so the load-use
+distance is unchanged. The flags are 0 while checking is off, and then the
+corrected word equals the raw word.
+
+The RAM has no write mask, so every sub-word write, from a store or from DMA, is
+a read-modify-write. It reads at cycle t. In cycle t+1 the bank's decoder
+corrects the read word, merges the new bytes and encodes the result into the
+requester's register, so no path runs from a RAM output through a decoder back
+into a RAM input within one cycle. The write goes out at t+2 or in the first
+later cycle the bank is free to it. An uncorrectable read word sets a drop
+bit instead, and at t+2 the request completes without using the bank and
+leaves the word as it was, a drain with ``wr_drop`` and DMA with
+``dtcm_dma_werr`` in its answer. A write
+by another requester in t+1 or later discards the register, and the
+read-modify-write starts again from its read. The cycle after the primary's
+read is locked against other writers of the word, and so is the cycle after
+the read of a secondary read-modify-write that DMA restarted once, against DMA.
+The order on a bank, the turns between DMA, the scrub, secondary loads and
+secondary drains, and the resulting bounds are given with the AXI slave in the
+interface description. The rules of the D-TCM pipeline are model-checked, as
+the load/store pipeline model description says.
+
+The scrub register holds a bank, a row index and a codeword. It is loaded,
+while empty, by a load, a retried load or a DMA read whose word has a
+correctable error, from the lowest bank with one, with the word corrected and
+encoded again. The read of a read-modify-write does not load it, because that
+write stores the corrected word itself, and nothing is loaded when a store
+reaches the word in the cycle of the decode. The scrub asks for its bank in DMA's place
+when the DMA request does not want that bank, and any drain, DMA or walk write
+to its word cancels it. Its write is not a DMA write for the reservations and
+never takes the injection.
+
+Each cycle the decoders of the banks read in the cycle before report to the
+system registers through registers: the number of corrected codewords, whether
+one was uncorrectable, and the word address of an uncorrectable one in the
+lowest bank, or else of the corrected one in the lowest bank.
+
+The walk writes zero codewords into one row of all sixteen macros in each of
+2048 cycles. No other access gets a bank meanwhile, and a read-modify-write or
+scrub that was waiting starts over. A reset stops the walk.
+
+While the injection is armed, the store drain, SC.W or DMA write that reaches
+the lowest-numbered bank in the first cycle with such a write inverts bits 0
+(and 1) of its codeword on the way to the macro. ``inject_done`` pulses in the
+next cycle, and no second write is injected until the arm bit has dropped.
+
+The D-TCM's error checking ports, beside its load, drain and DMA ports:
+
+=================== ====== ===== ==========================================================
+Port                Dir    Width Description
+=================== ====== ===== ==========================================================
+``ld_rdata_fixed``  out    32    corrected word of the load read in the cycle before
+``ld_ecc_corr``     out    1     that read had a correctable error
+``ld_ecc_uncorr``   out    1     that read had an uncorrectable error
+``rl_*``            out          the same for the retried load
+``wr_check``        in     7 x 4 check bits of each context's drain word, used for a full word
+``wr_drop``         out    4     with ``wr_done``: the drain's read was uncorrectable
+``dtcm_dma_rerr``   out    1     with ``dtcm_dma_rvalid``: the word is uncorrectable
+``dtcm_dma_werr``   out    1     with ``dtcm_dma_wdone``: the partial write was dropped
+``ecc_en``          in     1     checking enabled
+``inject_arm``      in     1     inject into the next write
+``inject_double``   in     1     invert codeword bits 0 and 1 instead of bit 0
+``inject_done``     out    1     pulse, a write took the injection in the cycle before
+``walk_start``      in     1     pulse, starts the walk unless it runs
+``walk_busy``       out    1     the walk runs
+``ecc_corr_count``  out    3     codewords corrected in the cycle before
+``ecc_uncorr``      out    1     an uncorrectable codeword was read in the cycle before
+``ecc_addr``        out    15    word address of the reported error
+=================== ====== ===== ==========================================================
 
 The DMA request is registered in the D-TCM ahead of the bank arbitration,
 with a skid register behind the grant, so ``dtcm_dma_gnt`` depends only on the
 request and the skid register. Every accepted access is answered once, in the
 order accepted, either by ``dtcm_dma_rvalid`` with the word or by
-``dtcm_dma_wdone`` in the cycle after the write is in its bank. With the bank
-free the answer comes two cycles after the grant, or three for a partial-word
-write. At most three accesses are accepted and not yet answered. The
+``dtcm_dma_wdone`` in the cycle after the write is in its bank, or with
+``dtcm_dma_werr`` three cycles after the uncorrectable read of a partial-word
+write. With
+the bank free the answer comes two cycles after the grant, or four for a
+partial-word write. At most three accesses are accepted and not yet answered. The
 reservations see a DMA write in the cycle it reaches its bank.
 
 Each context has a four-entry store buffer. A store issues only when its

@@ -143,25 +143,47 @@ stored beside each operation. Responses are OKAY. An address outside both TCM
 ranges answers DECERR, after all the W beats of a write burst have been taken.
 One read burst and one write burst are in progress at a time.
 
-With its bank free, the D-TCM takes one word in every cycle and answers it two
-cycles later, so a burst to free D-TCM banks moves one word per cycle. Read
+With its bank free, the D-TCM takes one word in every cycle and answers a read
+or a full-word write two cycles later, so a burst to free D-TCM banks moves one
+word per cycle. A read answer carries the corrected word, decoded beside the
+read path in the same cycle. A partial-word write is answered four cycles after
+it is taken: its read, one cycle to correct, merge and encode, and its write.
+Read
 beats leave in the order of their bursts, whichever TCM or DECERR they come
 from. The write response of a burst leaves only once all of its writes are in
 the banks.
 
 The TCM banks serve the DMA after the primary. In each D-TCM bank the
 primary's load, its retried load and then its store drain or SC.W write come
-first, and never wait for DMA or a secondary. DMA comes next when its turn bit
-is set or no secondary wants the bank, and the turn passes to the loser
-whenever DMA and a secondary compete, so in the cycles the primary leaves free
-DMA loses at most once in a row. Secondary drains and secondary loads take
-turns in the same way among themselves, round-robin over the contexts.
-A secondary read-modify-write whose word DMA has written between its read and
-its write starts again from its read. Once restarted, its write goes ahead of
-a DMA access to the same word, after the primary's accesses. DMA therefore
+first, and never wait for DMA, a secondary or a scrub. DMA comes next when its
+turn bit is set or no secondary wants the bank, and the turn passes to the
+loser whenever DMA and a secondary compete, so in the cycles the primary leaves
+free DMA loses at most once in a row to the secondaries. Secondary drains and
+secondary loads take turns in the same way among themselves, round-robin over
+the contexts. The scrub takes DMA's place, turn included, in a cycle in which
+DMA does not want the bank, so it never delays DMA, and DMA traffic to its bank
+holds it off.
+
+A partial-word drain or DMA write reads its word, and writes it two or more
+cycles later from a register that holds the corrected, merged and encoded word.
+The next partial write of the same drain or of DMA reads only after the earlier
+one has written. A partial write whose word another drain, DMA or the walk
+writes between its read and its write starts again from its read. A scrub
+restarts nothing. In the cycle after the primary's read no other requester
+writes that word, so the primary's partial drain is never restarted and writes
+in the first cycle at least two cycles after its read that its own loads leave
+free. A secondary read-modify-write that DMA has restarted once keeps DMA off
+its word in the cycle after its next read, and its write then goes ahead of a
+DMA access to the same word, after the primary's accesses. DMA therefore
 restarts a secondary read-modify-write at most once, and a DMA access loses at
-most twice in a row in the cycles the primary leaves free. A
-secondary load that loses its bank is retried from WB. In the I-TCM DMA takes a bank in a cycle in
+most three times in a row in the cycles the primary leaves free. A store drain
+of another context that writes the word restarts a read-modify-write as often
+as that context writes it. A partial write whose read is uncorrectable ends
+two cycles after the read without using the bank. A secondary load that loses
+its bank is retried from WB. While the walk runs no D-TCM access gets a bank,
+the primary's included, and the DMA port takes at most two accesses.
+
+In the I-TCM DMA takes a bank in a cycle in
 which neither fetch port uses it. A primary that fetches from one I-TCM bank
 in every cycle, as a loop of a single packet does, holds off DMA to that bank
 for as long as it runs, because the primary's timing never depends on DMA.

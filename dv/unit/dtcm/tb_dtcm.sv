@@ -363,6 +363,8 @@ module tb_dtcm;
   int unsigned scrub_writes = 0;
   int unsigned scrub_cancels = 0;
   int unsigned scrub_refused = 0;
+  int unsigned scrub_age = 0;
+  int unsigned scrub_wait_worst = 0;
   int unsigned report_multi = 0;
   int unsigned walks_done = 0;
   int unsigned walk_waiters = 0;
@@ -517,6 +519,12 @@ module tb_dtcm;
         landing.push_back(a);
         scrub_writes++;
       end
+    end
+    if (rst_n && u_dut.scrub_valid_reg) begin
+      scrub_age++;
+      if (u_dut.grant_scrub != '0 && scrub_age > scrub_wait_worst) scrub_wait_worst = scrub_age;
+    end else begin
+      scrub_age = 0;
     end
     if (u_dut.scrub_valid_reg && !u_dut.grant_scrub[u_dut.scrub_bank_reg] &&
         u_dut.bank_store[u_dut.scrub_bank_reg] &&
@@ -1810,6 +1818,7 @@ module tb_dtcm;
     $display("injections into drains %0d, into dma %0d, double %0d", injections_drain,
              injections_dma, injections_double);
     $display("dma losses in a row at most %0d, bound %0d", dma_blocked_worst, DmaLossLimit);
+    $display("scrub write at most %0d cycles after the register was loaded", scrub_wait_worst);
     if (ld_corr_seen == 0 || ld_uncorr_seen == 0 || rl_corr_seen == 0 || rl_uncorr_seen == 0 ||
         drain_corr_merges == 0 || drain_drops == 0 || dma_rd_corr == 0 || dma_rd_err == 0 ||
         dma_wr_corr == 0 || dma_wr_err == 0 || scrub_writes == 0 || scrub_cancels == 0 ||
