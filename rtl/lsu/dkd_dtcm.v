@@ -165,8 +165,8 @@ module dkd_dtcm (
   reg [Banks*IndexW-1:0] rd_index_reg;
   reg [Banks*Ctx-1:0] rd_drain_reg;
   reg [Banks-1:0] rd_dma_reg;
-  reg [DataW-1:0] dma_wdata_reg;
-  reg [3:0] dma_wstrb_reg;
+  wire [DataW-1:0] dma_wdata;
+  wire [3:0] dma_wstrb;
 
   wire [Banks*DataW-1:0] bank_fixed;
   wire [Banks-1:0] bank_corr;
@@ -205,8 +205,8 @@ module dkd_dtcm (
   always @* begin
     for (k = 0; k < Banks; k = k + 1) begin
       bank_base[k*DataW+:DataW] = ecc_en ? bank_fixed[k*DataW+:DataW] : bank_code[k*CodeW+:DataW];
-      bank_update[k*DataW+:DataW] = rd_dma_reg[k] ? dma_wdata_reg : {DataW{1'b0}};
-      bank_strb[k*4+:4] = rd_dma_reg[k] ? dma_wstrb_reg : 4'h0;
+      bank_update[k*DataW+:DataW] = rd_dma_reg[k] ? dma_wdata : {DataW{1'b0}};
+      bank_strb[k*4+:4] = rd_dma_reg[k] ? dma_wstrb : 4'h0;
       for (c = 0; c < Ctx; c = c + 1) begin
         if (rd_drain_reg[k*Ctx+c]) begin
           bank_update[k*DataW+:DataW] = wr_data[c*DataW+:DataW];
@@ -226,79 +226,34 @@ module dkd_dtcm (
   wire [IndexW-1:0] rl_index = rl_addr[`DKD_DTCM_AW-1:BankW+2];
 
   // dma request register and skid register
-  // The dma request is registered before the bank arbitration, because the
-  // slave's request path through the arbitration to the far bank macros did
-  // not close at 400 MHz. The skid register keeps the grant off the arbitration
-  // and still takes one word per cycle while the request register drains.
-  // Check bits are made at the port, so no encoder sits behind the registers.
-  reg dma_valid_reg;
-  reg dma_we_reg;
-  reg dma_full_reg;
-  reg [Banks-1:0] dma_sel_reg;
-  reg [IndexW-1:0] dma_index_reg;
-  reg [CheckW-1:0] dma_check_reg;
-  reg skid_valid_reg;
-  reg skid_we_reg;
-  reg skid_full_reg;
-  reg [Banks-1:0] skid_sel_reg;
-  reg [IndexW-1:0] skid_index_reg;
-  reg [DataW-1:0] skid_wdata_reg;
-  reg [CheckW-1:0] skid_check_reg;
-  reg [3:0] skid_wstrb_reg;
-
-  wire [CheckW-1:0] port_check;
-  wire [Banks-1:0] port_sel = {{(Banks - 1) {1'b0}}, 1'b1} << dtcm_dma_addr[BankW+1:2];
-  wire port_full = dtcm_dma_wstrb == FullStrb;
+  wire dma_valid;
+  wire dma_we;
+  wire dma_full;
+  wire [Banks-1:0] dma_sel;
+  wire [IndexW-1:0] dma_index;
+  wire [CheckW-1:0] dma_check;
   wire dma_finish;
-  wire dma_free = ~dma_valid_reg | dma_finish;
+  wire dma_free = ~dma_valid | dma_finish;
 
-  dkd_ecc39_enc u_port_enc (
-      .data (dtcm_dma_wdata),
-      .check(port_check)
+  dkd_dtcm_dma u_dma (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dtcm_dma_req  (dtcm_dma_req),
+      .dtcm_dma_gnt  (dtcm_dma_gnt),
+      .dtcm_dma_we   (dtcm_dma_we),
+      .dtcm_dma_addr (dtcm_dma_addr),
+      .dtcm_dma_wdata(dtcm_dma_wdata),
+      .dtcm_dma_wstrb(dtcm_dma_wstrb),
+      .dma_finish    (dma_finish),
+      .dma_valid     (dma_valid),
+      .dma_we        (dma_we),
+      .dma_full      (dma_full),
+      .dma_sel       (dma_sel),
+      .dma_index     (dma_index),
+      .dma_wdata     (dma_wdata),
+      .dma_check     (dma_check),
+      .dma_wstrb     (dma_wstrb)
   );
-
-  assign dtcm_dma_gnt = rst_n & dtcm_dma_req & ~skid_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dma_valid_reg  <= 1'b0;
-      skid_valid_reg <= 1'b0;
-    end else begin
-      if (dma_free) begin
-        dma_valid_reg <= skid_valid_reg | dtcm_dma_gnt;
-      end
-      skid_valid_reg <= ~dma_free & (skid_valid_reg | dtcm_dma_gnt);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dtcm_dma_gnt) begin
-      skid_we_reg    <= dtcm_dma_we;
-      skid_full_reg  <= port_full;
-      skid_sel_reg   <= port_sel;
-      skid_index_reg <= dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
-      skid_wdata_reg <= dtcm_dma_wdata;
-      skid_check_reg <= port_check;
-      skid_wstrb_reg <= dtcm_dma_wstrb;
-    end
-    if (dma_free && skid_valid_reg) begin
-      dma_we_reg    <= skid_we_reg;
-      dma_full_reg  <= skid_full_reg;
-      dma_sel_reg   <= skid_sel_reg;
-      dma_index_reg <= skid_index_reg;
-      dma_wdata_reg <= skid_wdata_reg;
-      dma_check_reg <= skid_check_reg;
-      dma_wstrb_reg <= skid_wstrb_reg;
-    end else if (dma_free && dtcm_dma_gnt) begin
-      dma_we_reg    <= dtcm_dma_we;
-      dma_full_reg  <= port_full;
-      dma_sel_reg   <= port_sel;
-      dma_index_reg <= dtcm_dma_addr[`DKD_DTCM_AW-1:BankW+2];
-      dma_wdata_reg <= dtcm_dma_wdata;
-      dma_check_reg <= port_check;
-      dma_wstrb_reg <= dtcm_dma_wstrb;
-    end
-  end
 
   wire [Ctx-1:0] primary_mask = primary_valid ? ({{(Ctx - 1) {1'b0}}, 1'b1} << primary_ctx) : {Ctx{1'b0}};
 
@@ -333,9 +288,9 @@ module dkd_dtcm (
     end
   end
 
-  wire dma_write_phase = dma_we_reg & (dma_full_reg | (dma_have_reg & ~dma_drop_reg));
-  wire dma_want = dma_valid_reg & ~dma_rdpend_reg & ~(dma_have_reg & dma_drop_reg);
-  wire [CodeW-1:0] dma_code = dma_full_reg ? {dma_check_reg, dma_wdata_reg} : dma_word_reg;
+  wire dma_write_phase = dma_we & (dma_full | (dma_have_reg & ~dma_drop_reg));
+  wire dma_want = dma_valid & ~dma_rdpend_reg & ~(dma_have_reg & dma_drop_reg);
+  wire [CodeW-1:0] dma_code = dma_full ? {dma_check, dma_wdata} : dma_word_reg;
 
   // words locked in the cycle between a read and its merge. Another writer
   // cannot write the word of the primary's read-modify-write then, so the
@@ -354,7 +309,7 @@ module dkd_dtcm (
         end
       end
       if (wr_valid[c] && wr_rdpend_reg[c] && (primary_mask[c] || wr_restart_reg[c]) &&
-          dma_sel_reg[wr_bank[c*BankW+:BankW]] && dma_index_reg == wr_index[c*IndexW+:IndexW]) begin
+          dma_sel[wr_bank[c*BankW+:BankW]] && dma_index == wr_index[c*IndexW+:IndexW]) begin
         dma_locked = 1'b1;
       end
     end
@@ -404,7 +359,7 @@ module dkd_dtcm (
       sec_wr_req = bank_wr_req & ~primary_mask;
       bank_ld_req = run & ld_valid & (ld_bank == k[BankW-1:0]);
       bank_rl_req = run & rl_valid & (rl_bank == k[BankW-1:0]);
-      bank_dma_req = run & dma_want & ~(dma_write_phase & dma_locked) & dma_sel_reg[k];
+      bank_dma_req = run & dma_want & ~(dma_write_phase & dma_locked) & dma_sel[k];
       // the scrub takes the dma's place when dma does not want the bank
       bank_scrub_req = run & scrub_valid_reg & (scrub_bank_reg == k[BankW-1:0]) & ~bank_dma_req;
       // the primary's requests win first, so sec_req counts only secondaries
@@ -414,7 +369,7 @@ module dkd_dtcm (
       // its word, so a dma stream to one word cannot restart it again
       for (c = 0; c < Ctx; c = c + 1) begin
         hold_wr_req[c] = sec_wr_req[c] & wr_restart_reg[c] & wr_have_reg[c] & bank_dma_req &
-            dma_write_phase & (dma_index_reg == wr_index[c*IndexW+:IndexW]);
+            dma_write_phase & (dma_index == wr_index[c*IndexW+:IndexW]);
       end
 
       if (bank_ld_req && ld_primary) begin
@@ -469,7 +424,7 @@ module dkd_dtcm (
       end else if (grant_dma[k]) begin
         ram_en[k] = 1'b1;
         ram_we[k] = dma_write_phase;
-        ram_addr[k*IndexW+:IndexW] = dma_index_reg;
+        ram_addr[k*IndexW+:IndexW] = dma_index;
         ram_wdata[k*CodeW+:CodeW] = dma_code;
       end else if (grant_scrub[k]) begin
         ram_en[k] = 1'b1;
@@ -527,17 +482,17 @@ module dkd_dtcm (
     end
     dma_clobber = 1'b0;
     for (k = 0; k < Banks; k = k + 1) begin
-      if (dma_sel_reg[k] && bank_store[k] && (ram_addr[k*IndexW+:IndexW] == dma_index_reg)) begin
+      if (dma_sel[k] && bank_store[k] && (ram_addr[k*IndexW+:IndexW] == dma_index)) begin
         dma_clobber = 1'b1;
       end
     end
   end
 
   wire dma_granted = grant_dma != {Banks{1'b0}};
-  wire dma_finish_drop = run & dma_valid_reg & dma_have_reg & dma_drop_reg;
-  assign dma_finish = (dma_granted & (~dma_we_reg | dma_write_phase)) | dma_finish_drop;
+  wire dma_finish_drop = run & dma_valid & dma_have_reg & dma_drop_reg;
+  assign dma_finish = (dma_granted & (~dma_we | dma_write_phase)) | dma_finish_drop;
   assign dma_bank_write = dma_granted & dma_write_phase;
-  assign dma_bank_index = dma_index_reg;
+  assign dma_bank_index = dma_index;
   assign ld_gnt = grant_ld[ld_bank];
   assign rl_gnt = grant_rl[rl_bank];
 
@@ -649,7 +604,7 @@ module dkd_dtcm (
       end
     end
     rd_index_reg <= ram_addr;
-    rd_dma_reg <= grant_dma & {Banks{dma_we_reg & ~dma_write_phase}};
+    rd_dma_reg <= grant_dma & {Banks{dma_we & ~dma_write_phase}};
     dma_read_sel_reg <= grant_dma & {Banks{~dma_write_phase}};
   end
 
@@ -771,8 +726,8 @@ module dkd_dtcm (
     end else begin
       ld_read_reg <= ld_gnt;
       rl_read_reg <= rl_gnt;
-      dma_rvalid_reg <= dma_finish & ~dma_we_reg;
-      dma_wdone_reg <= dma_finish & dma_we_reg;
+      dma_rvalid_reg <= dma_finish & ~dma_we;
+      dma_wdone_reg <= dma_finish & dma_we;
       dma_werr_reg <= dma_finish_drop;
     end
   end

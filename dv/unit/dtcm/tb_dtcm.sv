@@ -709,7 +709,7 @@ module tb_dtcm;
       end
 
       // the access in the request register
-      if (u_dut.dma_valid_reg && !walk_busy) begin
+      if (u_dut.dma_valid && !walk_busy) begin
         dma_wait++;
         if (dma_wait > max_wait_limit) $fatal(1, "dma starved for %0d cycles", dma_wait);
       end
@@ -718,7 +718,7 @@ module tb_dtcm;
       // a full-word dma access waits at most one cycle behind the secondaries,
       // and two more behind a restarted read-modify-write of its word (the
       // cycle after its read and its write)
-      if (check_dma_turn && u_dut.dma_valid_reg && u_dut.grant_dma == '0) begin
+      if (check_dma_turn && u_dut.dma_valid && u_dut.grant_dma == '0) begin
         dma_blocked++;
         if (dma_blocked > dma_blocked_worst) dma_blocked_worst = dma_blocked;
         if (dma_blocked > DmaLossLimit)
@@ -898,14 +898,14 @@ module tb_dtcm;
       wr_valid <= 4'b0010;
       wr_wait[1] = 0;
     end
-    while (wr_active[1] || dma_active || u_dut.dma_valid_reg) begin
+    while (wr_active[1] || dma_active || u_dut.dma_valid) begin
       ld_valid <= 1'(cycle % 2 == 0);
       ld_primary <= 1'b1;
       ld_addr <= load_addr;
       @(negedge clk);
       wr_valid <= wr_active;
       dma_req  <= dma_active;
-      if (!use_dma || u_dut.dma_valid_reg) span++;
+      if (!use_dma || u_dut.dma_valid) span++;
       if (span > bound)
         $fatal(1, "read-modify-write starved under primary loads (%0d cycles)", span);
     end
@@ -942,7 +942,7 @@ module tb_dtcm;
       wr_valid <= wr_active;
       // the next dma access waits for an empty request register, so dma
       // takes at most two of three cycles of the bank and DrainTurnLimit holds
-      if (!dma_active && !u_dut.dma_valid_reg) begin
+      if (!dma_active && !u_dut.dma_valid) begin
         dma_active = 1'b1;
         dma_we <= 1'($urandom % 2);
         dma_addr <= hot_in_bank(2);
@@ -1004,7 +1004,7 @@ module tb_dtcm;
       end
       dma_req <= 1'b1;
 
-      if (n > 1 && !u_dut.dma_valid_reg)
+      if (n > 1 && !u_dut.dma_valid)
         $fatal(1, "dma request register empty in cycle %0d of the skid round", n);
       @(negedge clk);
     end
