@@ -161,16 +161,16 @@ loser whenever DMA and a secondary compete, so in the cycles the primary leaves
 free DMA loses at most once in a row to the secondaries. Secondary drains and
 secondary loads take turns in the same way among themselves, round-robin over
 the contexts. The scrub takes DMA's place, turn included, in a cycle in which
-DMA does not want the bank, so it never delays DMA, and DMA traffic to its bank
-holds it off.
+DMA does not want the bank. It never takes a cycle that DMA wants, and DMA
+traffic to its bank holds it off.
 
 A partial-word drain or DMA write reads its word, and writes it two or more
 cycles later from a register that holds the corrected, merged and encoded word.
 The next partial write of the same drain or of DMA reads only after the earlier
 one has written. A partial write whose word another drain, DMA or the walk
 writes between its read and its write starts again from its read. A scrub
-restarts nothing. In the cycle after the primary's read no other requester
-writes that word, so the primary's partial drain is never restarted and writes
+restarts nothing. In the cycle after the primary's read no other drain and no
+DMA writes that word, so the primary's partial drain is never restarted and writes
 in the first cycle at least two cycles after its read that its own loads leave
 free. A secondary read-modify-write that DMA has restarted once keeps DMA off
 its word in the cycle after its next read, and its write then goes ahead of a

@@ -51,6 +51,8 @@ module dkd_dtcm_chk #(
     input logic [         CTX-1:0] wr_full,
     input logic [         CTX-1:0] wr_drop,
     input logic                    dma_want,
+    input logic                    dma_write_phase,
+    input logic                    dma_locked,
     input logic                    dma_full,
     input logic                    dma_finish_drop,
     input logic                    dtcm_dma_rerr,
@@ -277,6 +279,10 @@ module dkd_dtcm_chk #(
       grant_scrub != '0 |-> grant_scrub == (BANKS'(1) << scrub_bank) && scrub_valid &&
       ram_we[scrub_bank] && ram_addr[scrub_bank*INDEX_W+:INDEX_W] == scrub_index &&
       ram_wdata[scrub_bank*CODE_W+:CODE_W] == scrub_code);
+  a_scrub_behind_dma :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_scrub != '0 |-> !dma_valid || !dma_want || (dma_sel & grant_scrub) == '0 ||
+      (dma_write_phase && dma_locked));
   a_scrub_not_dma :
   assert property (@(posedge clk) disable iff (!rst_n) (grant_scrub & grant_dma) == '0);
   a_scrub_stable :
@@ -376,6 +382,8 @@ bind dkd_dtcm dkd_dtcm_chk #(
     .wr_full(wr_full),
     .wr_drop(wr_drop),
     .dma_want(dma_want),
+    .dma_write_phase(dma_write_phase),
+    .dma_locked(dma_locked),
     .dma_full(dma_full),
     .dma_finish_drop(dma_finish_drop),
     .dtcm_dma_rerr(dtcm_dma_rerr),

@@ -369,6 +369,8 @@ module tb_dtcm;
   int unsigned walks_done = 0;
   int unsigned walk_waiters = 0;
   int unsigned unwritten_uncorr = 0;
+  int unsigned walked_words = 0;
+  int unsigned dma_partial_timed = 0;
 
   // walk rows written so far
   int unsigned walk_rows = 0;
@@ -403,9 +405,10 @@ module tb_dtcm;
     if (latency < need)
       $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected", kind,
              head.addr, latency, need);
-    if (head.free_bank && latency != 2)
-      $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected 2", head.addr,
-             latency);
+    if (head.free_bank && latency != need)
+      $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected %0d",
+             head.addr, latency, need);
+    if (head.free_bank && head.we && head.strb != 4'hF) dma_partial_timed++;
     if (head.we) begin
       bit drop;
       // a drop completes without the bank in the cycle before the answer,
@@ -1658,6 +1661,28 @@ module tb_dtcm;
     mode = ModeIdle;
   endtask
 
+  // after the walk every word of the array reads as a zero codeword, and a
+  // partial write into one that was never written finds no error
+  task automatic walked_round(bit use_dma);
+    logic [WordW-1:0] a;
+    int unsigned drops_before = drain_drops + dma_wr_err;
+    a = WordW'($urandom);
+    if (model.exists(a)) return;
+    wait_quiet();
+    mode = ModeDirected;
+    if (ram_code(a) !== '0) $fatal(1, "word %h holds %h after the walk", a, ram_code(a));
+    model[a] = '0;
+    // alone on the banks, a partial dma write is answered four cycles after its grant
+    check_dma_stream = use_dma;
+    if (use_dma) dma_access(1, a, $urandom, random_strb(0));
+    else drain_once($urandom % Ctx, a, $urandom, random_strb(0));
+    wait_quiet();
+    check_dma_stream = 0;
+    if (drain_drops + dma_wr_err != drops_before) $fatal(1, "walked word %h reported", a);
+    walked_words++;
+    mode = ModeIdle;
+  endtask
+
   // plants errors in a few hot words ahead of random traffic
   task automatic plant_some(int unsigned n);
     wait_quiet();
@@ -1779,6 +1804,7 @@ module tb_dtcm;
     end
     for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
     walk_round(0);
+    for (int n = 0; n < 40; n++) walked_round(n % 2 == 1);
     for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
     walk_round(1);
     walk_round(1);
@@ -1815,6 +1841,8 @@ module tb_dtcm;
              scrub_writes, scrub_cancels, scrub_refused, report_multi);
     $display("walks %0d, cycles of dma waiting on a walk %0d, unwritten words reported %0d",
              walks_done, walk_waiters, unwritten_uncorr);
+    $display("walked words written in part without error %0d, partial dma writes timed %0d",
+             walked_words, dma_partial_timed);
     $display("injections into drains %0d, into dma %0d, double %0d", injections_drain,
              injections_dma, injections_double);
     $display("dma losses in a row at most %0d, bound %0d", dma_blocked_worst, DmaLossLimit);
@@ -1823,7 +1851,8 @@ module tb_dtcm;
         drain_corr_merges == 0 || drain_drops == 0 || dma_rd_corr == 0 || dma_rd_err == 0 ||
         dma_wr_corr == 0 || dma_wr_err == 0 || scrub_writes == 0 || scrub_cancels == 0 ||
         scrub_refused == 0 || report_multi == 0 || walks_done == 0 || walk_waiters == 0 ||
-        unwritten_uncorr == 0 || injections_drain == 0 || injections_dma == 0 ||
+        unwritten_uncorr == 0 || walked_words == 0 || dma_partial_timed == 0 ||
+        injections_drain == 0 || injections_dma == 0 ||
         injections_double == 0)
       $fatal(1, "traffic did not reach every error case");
 
