@@ -175,27 +175,80 @@ module tb_dtcm;
     return a[1:0];
   endfunction
 
-  // backdoor: bank w[1:0], tile w[14:13], row w[12:2]
-  function automatic logic [38:0] ram_code(logic [WordW-1:0] a);
+  // backdoor: bank w[1:0], tile w[14:13], row w[12:2]. Returns the word after
+  // an optional write
+  function automatic logic [38:0] ram_backdoor(logic [WordW-1:0] a, bit write, logic [38:0] code);
     logic [10:0] row = a[12:2];
     case ({a[1:0], a[14:13]})
-      4'd0: return u_dut.g_bank[0].g_tile[0].u_ram.mem[row];
-      4'd1: return u_dut.g_bank[0].g_tile[1].u_ram.mem[row];
-      4'd2: return u_dut.g_bank[0].g_tile[2].u_ram.mem[row];
-      4'd3: return u_dut.g_bank[0].g_tile[3].u_ram.mem[row];
-      4'd4: return u_dut.g_bank[1].g_tile[0].u_ram.mem[row];
-      4'd5: return u_dut.g_bank[1].g_tile[1].u_ram.mem[row];
-      4'd6: return u_dut.g_bank[1].g_tile[2].u_ram.mem[row];
-      4'd7: return u_dut.g_bank[1].g_tile[3].u_ram.mem[row];
-      4'd8: return u_dut.g_bank[2].g_tile[0].u_ram.mem[row];
-      4'd9: return u_dut.g_bank[2].g_tile[1].u_ram.mem[row];
-      4'd10: return u_dut.g_bank[2].g_tile[2].u_ram.mem[row];
-      4'd11: return u_dut.g_bank[2].g_tile[3].u_ram.mem[row];
-      4'd12: return u_dut.g_bank[3].g_tile[0].u_ram.mem[row];
-      4'd13: return u_dut.g_bank[3].g_tile[1].u_ram.mem[row];
-      4'd14: return u_dut.g_bank[3].g_tile[2].u_ram.mem[row];
-      default: return u_dut.g_bank[3].g_tile[3].u_ram.mem[row];
+      4'd0: begin
+        if (write) u_dut.g_bank[0].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[0].u_ram.mem[row];
+      end
+      4'd1: begin
+        if (write) u_dut.g_bank[0].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[1].u_ram.mem[row];
+      end
+      4'd2: begin
+        if (write) u_dut.g_bank[0].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[2].u_ram.mem[row];
+      end
+      4'd3: begin
+        if (write) u_dut.g_bank[0].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[3].u_ram.mem[row];
+      end
+      4'd4: begin
+        if (write) u_dut.g_bank[1].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[0].u_ram.mem[row];
+      end
+      4'd5: begin
+        if (write) u_dut.g_bank[1].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[1].u_ram.mem[row];
+      end
+      4'd6: begin
+        if (write) u_dut.g_bank[1].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[2].u_ram.mem[row];
+      end
+      4'd7: begin
+        if (write) u_dut.g_bank[1].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[3].u_ram.mem[row];
+      end
+      4'd8: begin
+        if (write) u_dut.g_bank[2].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[0].u_ram.mem[row];
+      end
+      4'd9: begin
+        if (write) u_dut.g_bank[2].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[1].u_ram.mem[row];
+      end
+      4'd10: begin
+        if (write) u_dut.g_bank[2].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[2].u_ram.mem[row];
+      end
+      4'd11: begin
+        if (write) u_dut.g_bank[2].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[3].u_ram.mem[row];
+      end
+      4'd12: begin
+        if (write) u_dut.g_bank[3].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[0].u_ram.mem[row];
+      end
+      4'd13: begin
+        if (write) u_dut.g_bank[3].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[1].u_ram.mem[row];
+      end
+      4'd14: begin
+        if (write) u_dut.g_bank[3].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[2].u_ram.mem[row];
+      end
+      default: begin
+        if (write) u_dut.g_bank[3].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[3].u_ram.mem[row];
+      end
     endcase
+  endfunction
+
+  function automatic logic [38:0] ram_code(logic [WordW-1:0] a);
+    return ram_backdoor(a, 1'b0, '0);
   endfunction
 
   // hsiao (39,32): data bit i has the i-th smallest 7-bit column of weight 3
@@ -1174,27 +1227,9 @@ module tb_dtcm;
     sweep_check();
   endtask
 
-  // backdoor write, used to plant errors and to read never-written words
+  // backdoor write, used to plant errors and to model never-written words
   task automatic ram_poke(logic [WordW-1:0] a, logic [38:0] code);
-    logic [10:0] row = a[12:2];
-    case ({a[1:0], a[14:13]})
-      4'd0: u_dut.g_bank[0].g_tile[0].u_ram.mem[row] = code;
-      4'd1: u_dut.g_bank[0].g_tile[1].u_ram.mem[row] = code;
-      4'd2: u_dut.g_bank[0].g_tile[2].u_ram.mem[row] = code;
-      4'd3: u_dut.g_bank[0].g_tile[3].u_ram.mem[row] = code;
-      4'd4: u_dut.g_bank[1].g_tile[0].u_ram.mem[row] = code;
-      4'd5: u_dut.g_bank[1].g_tile[1].u_ram.mem[row] = code;
-      4'd6: u_dut.g_bank[1].g_tile[2].u_ram.mem[row] = code;
-      4'd7: u_dut.g_bank[1].g_tile[3].u_ram.mem[row] = code;
-      4'd8: u_dut.g_bank[2].g_tile[0].u_ram.mem[row] = code;
-      4'd9: u_dut.g_bank[2].g_tile[1].u_ram.mem[row] = code;
-      4'd10: u_dut.g_bank[2].g_tile[2].u_ram.mem[row] = code;
-      4'd11: u_dut.g_bank[2].g_tile[3].u_ram.mem[row] = code;
-      4'd12: u_dut.g_bank[3].g_tile[0].u_ram.mem[row] = code;
-      4'd13: u_dut.g_bank[3].g_tile[1].u_ram.mem[row] = code;
-      4'd14: u_dut.g_bank[3].g_tile[2].u_ram.mem[row] = code;
-      default: u_dut.g_bank[3].g_tile[3].u_ram.mem[row] = code;
-    endcase
+    void'(ram_backdoor(a, 1'b1, code));
   endtask
 
   // flips one or two codeword bits of a word in the ram and in the model
@@ -1383,13 +1418,10 @@ module tb_dtcm;
     mode = ModeIdle;
   endtask
 
-  // a scrub loaded by a primary load, held off by further primary loads of
-  // its bank, and overtaken by a dma write or by the primary's drain
-  task automatic scrub_cancel_round(bit by_dma);
-    logic [WordW-1:0] a;
+  // a single error planted in a clean word and read by a primary load, whose
+  // further loads keep the bank, so the scrub register waits loaded
+  task automatic scrub_held(output logic [WordW-1:0] a);
     logic [WordW-1:0] other;
-    int unsigned cancels_before = scrub_cancels;
-    int unsigned writes_before = scrub_writes;
     wait_quiet();
     clean_word(a);
     do other = hot_in_bank(bank_of(a)); while (other == a);
@@ -1402,6 +1434,15 @@ module tb_dtcm;
     ld_addr <= a;
     @(negedge clk);
     ld_addr <= other;
+  endtask
+
+  // a scrub loaded by a primary load, held off by further primary loads of
+  // its bank, and overtaken by a dma write or by the primary's drain
+  task automatic scrub_cancel_round(bit by_dma);
+    logic [WordW-1:0] a;
+    int unsigned cancels_before = scrub_cancels;
+    int unsigned writes_before = scrub_writes;
+    scrub_held(a);
     if (by_dma) begin
       dma_active = 1'b1;
       dma_we <= 1'b1;
@@ -1517,15 +1558,7 @@ module tb_dtcm;
       walk_start <= 1'b0;
       repeat (1 + $urandom % 2040) @(negedge clk);
     end else begin
-      clean_word(a);
-      plant(a, 1'b0);
-      @(negedge clk);
-      ld_valid <= 1'b1;
-      ld_primary <= 1'b1;
-      ld_addr <= a;
-      // the primary keeps the bank, so the scrub waits
-      @(negedge clk);
-      ld_addr <= hot_in_bank(bank_of(a));
+      scrub_held(a);
       repeat (3) @(negedge clk);
       if (!u_dut.scrub_valid_reg) $fatal(1, "scrub register not loaded before the reset");
     end
@@ -1607,20 +1640,8 @@ module tb_dtcm;
   // a later drain takes the injection
   task automatic inject_scrub_round(bit double_error);
     logic [WordW-1:0] a;
-    logic [WordW-1:0] other;
     int unsigned writes_before = scrub_writes;
-    wait_quiet();
-    clean_word(a);
-    do other = hot_in_bank(bank_of(a)); while (other == a);
-    wait_scrub_idle();
-    mode = ModeDirected;
-    plant(a, 1'b0);
-    @(negedge clk);
-    ld_valid <= 1'b1;
-    ld_primary <= 1'b1;
-    ld_addr <= a;
-    @(negedge clk);
-    ld_addr <= other;
+    scrub_held(a);
     repeat (3) @(negedge clk);
     inject_arm = 1'b1;
     inject_double = double_error;
