@@ -333,6 +333,8 @@ by another requester in t+1 or later discards the register, and the
 read-modify-write starts again from its read. The cycle after the primary's
 read is locked against other writers of the word, and so is the cycle after
 the read of a secondary read-modify-write that DMA restarted once, against DMA.
+A secondary drain does not read a word while another drain holds a read of it,
+so at most one secondary read-modify-write of a word can be restarted by DMA.
 The order on a bank, the turns between DMA, the scrub, secondary loads and
 secondary drains, and the resulting bounds are given with the AXI slave in the
 interface description. The rules of the D-TCM pipeline are model-checked, as

@@ -169,7 +169,8 @@ cycles later from a register that holds the corrected, merged and encoded word.
 The next partial write of the same drain or of DMA reads only after the earlier
 one has written. A partial write whose word another drain, DMA or the walk
 writes between its read and its write starts again from its read. A scrub
-restarts nothing. In the cycle after the primary's read no other drain and no
+restarts nothing. A secondary partial drain does not read a word while another
+drain holds a read of it. In the cycle after the primary's read no other drain and no
 DMA writes that word, so the primary's partial drain is never restarted and writes
 in the first cycle at least two cycles after its read that its own loads leave
 free. A secondary read-modify-write that DMA has restarted once keeps DMA off

@@ -292,20 +292,29 @@ module dkd_dtcm (
   wire dma_want = dma_valid & ~dma_rdpend_reg & ~(dma_have_reg & dma_drop_reg);
   wire [CodeW-1:0] dma_code = dma_full ? {dma_check, dma_wdata} : dma_word_reg;
 
-  // words locked in the cycle between a read and its merge. Another writer
-  // cannot write the word of the primary's read-modify-write then, so the
-  // primary never restarts, and dma cannot write the word of a secondary
-  // read-modify-write that it restarted once already
+  // Words are locked in the cycle between a read and its merge. No other
+  // writer writes the word of the primary's read-modify-write then, so the
+  // primary never restarts, and dma does not write the word of a secondary
+  // read-modify-write that it restarted once already. A secondary drain does
+  // not read a word while another drain holds a read of it, because that
+  // drain's write would restart it, so at most one secondary read-modify-write
+  // of a word is exposed to dma.
   reg [Ctx-1:0] wr_locked;
+  reg [Ctx-1:0] wr_read_wait;
   reg dma_locked;
   always @* begin
     dma_locked = 1'b0;
     for (c = 0; c < Ctx; c = c + 1) begin
       wr_locked[c] = 1'b0;
+      wr_read_wait[c] = 1'b0;
       for (d = 0; d < Ctx; d = d + 1) begin
-        if (d != c && wr_valid[d] && wr_rdpend_reg[d] && primary_mask[d] &&
-            wr_addr[d*WordW+:WordW] == wr_addr[c*WordW+:WordW]) begin
-          wr_locked[c] = 1'b1;
+        if (d != c && wr_valid[d] && wr_addr[d*WordW+:WordW] == wr_addr[c*WordW+:WordW]) begin
+          if (wr_rdpend_reg[d] && primary_mask[d]) begin
+            wr_locked[c] = 1'b1;
+          end
+          if ((wr_rdpend_reg[d] || wr_have_reg[d]) && !primary_mask[c]) begin
+            wr_read_wait[c] = 1'b1;
+          end
         end
       end
       if (wr_valid[c] && wr_rdpend_reg[c] && (primary_mask[c] || wr_restart_reg[c]) &&
@@ -354,6 +363,7 @@ module dkd_dtcm (
     for (k = 0; k < Banks; k = k + 1) begin
       for (c = 0; c < Ctx; c = c + 1) begin
         bank_wr_req[c] = run & wr_want[c] & ~(wr_write_phase[c] & wr_locked[c]) &
+            ~(~wr_write_phase[c] & wr_read_wait[c]) &
             (wr_bank[c*BankW+:BankW] == k[BankW-1:0]);
       end
       sec_wr_req = bank_wr_req & ~primary_mask;
