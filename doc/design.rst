@@ -384,7 +384,7 @@ Port                Dir    Width Description
 ``walk_start``      in     1     pulse, starts the walk unless it runs
 ``walk_busy``       out    1     the walk runs
 ``ecc_corr_count``  out    3     codewords corrected in the cycle before
-``ecc_uncorr``      out    1     an uncorrectable codeword was read in the cycle before
+``ecc_uncorr``      out    1     an uncorrectable codeword was decoded in the cycle before
 ``ecc_addr``        out    15    word address of the reported error
 =================== ====== ===== ==========================================================
 
