@@ -175,27 +175,80 @@ module tb_dtcm;
     return a[1:0];
   endfunction
 
-  // backdoor: bank w[1:0], tile w[14:13], row w[12:2]
-  function automatic logic [38:0] ram_code(logic [WordW-1:0] a);
+  // backdoor: bank w[1:0], tile w[14:13], row w[12:2]. Returns the word after
+  // an optional write
+  function automatic logic [38:0] ram_backdoor(logic [WordW-1:0] a, bit write, logic [38:0] code);
     logic [10:0] row = a[12:2];
     case ({a[1:0], a[14:13]})
-      4'd0: return u_dut.g_bank[0].g_tile[0].u_ram.mem[row];
-      4'd1: return u_dut.g_bank[0].g_tile[1].u_ram.mem[row];
-      4'd2: return u_dut.g_bank[0].g_tile[2].u_ram.mem[row];
-      4'd3: return u_dut.g_bank[0].g_tile[3].u_ram.mem[row];
-      4'd4: return u_dut.g_bank[1].g_tile[0].u_ram.mem[row];
-      4'd5: return u_dut.g_bank[1].g_tile[1].u_ram.mem[row];
-      4'd6: return u_dut.g_bank[1].g_tile[2].u_ram.mem[row];
-      4'd7: return u_dut.g_bank[1].g_tile[3].u_ram.mem[row];
-      4'd8: return u_dut.g_bank[2].g_tile[0].u_ram.mem[row];
-      4'd9: return u_dut.g_bank[2].g_tile[1].u_ram.mem[row];
-      4'd10: return u_dut.g_bank[2].g_tile[2].u_ram.mem[row];
-      4'd11: return u_dut.g_bank[2].g_tile[3].u_ram.mem[row];
-      4'd12: return u_dut.g_bank[3].g_tile[0].u_ram.mem[row];
-      4'd13: return u_dut.g_bank[3].g_tile[1].u_ram.mem[row];
-      4'd14: return u_dut.g_bank[3].g_tile[2].u_ram.mem[row];
-      default: return u_dut.g_bank[3].g_tile[3].u_ram.mem[row];
+      4'd0: begin
+        if (write) u_dut.g_bank[0].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[0].u_ram.mem[row];
+      end
+      4'd1: begin
+        if (write) u_dut.g_bank[0].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[1].u_ram.mem[row];
+      end
+      4'd2: begin
+        if (write) u_dut.g_bank[0].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[2].u_ram.mem[row];
+      end
+      4'd3: begin
+        if (write) u_dut.g_bank[0].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[0].g_tile[3].u_ram.mem[row];
+      end
+      4'd4: begin
+        if (write) u_dut.g_bank[1].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[0].u_ram.mem[row];
+      end
+      4'd5: begin
+        if (write) u_dut.g_bank[1].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[1].u_ram.mem[row];
+      end
+      4'd6: begin
+        if (write) u_dut.g_bank[1].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[2].u_ram.mem[row];
+      end
+      4'd7: begin
+        if (write) u_dut.g_bank[1].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[1].g_tile[3].u_ram.mem[row];
+      end
+      4'd8: begin
+        if (write) u_dut.g_bank[2].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[0].u_ram.mem[row];
+      end
+      4'd9: begin
+        if (write) u_dut.g_bank[2].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[1].u_ram.mem[row];
+      end
+      4'd10: begin
+        if (write) u_dut.g_bank[2].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[2].u_ram.mem[row];
+      end
+      4'd11: begin
+        if (write) u_dut.g_bank[2].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[2].g_tile[3].u_ram.mem[row];
+      end
+      4'd12: begin
+        if (write) u_dut.g_bank[3].g_tile[0].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[0].u_ram.mem[row];
+      end
+      4'd13: begin
+        if (write) u_dut.g_bank[3].g_tile[1].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[1].u_ram.mem[row];
+      end
+      4'd14: begin
+        if (write) u_dut.g_bank[3].g_tile[2].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[2].u_ram.mem[row];
+      end
+      default: begin
+        if (write) u_dut.g_bank[3].g_tile[3].u_ram.mem[row] = code;
+        return u_dut.g_bank[3].g_tile[3].u_ram.mem[row];
+      end
     endcase
+  endfunction
+
+  function automatic logic [38:0] ram_code(logic [WordW-1:0] a);
+    return ram_backdoor(a, 1'b0, '0);
   endfunction
 
   // hsiao (39,32): data bit i has the i-th smallest 7-bit column of weight 3
@@ -363,10 +416,14 @@ module tb_dtcm;
   int unsigned scrub_writes = 0;
   int unsigned scrub_cancels = 0;
   int unsigned scrub_refused = 0;
+  int unsigned scrub_age = 0;
+  int unsigned scrub_wait_worst = 0;
   int unsigned report_multi = 0;
   int unsigned walks_done = 0;
   int unsigned walk_waiters = 0;
   int unsigned unwritten_uncorr = 0;
+  int unsigned walked_words = 0;
+  int unsigned dma_partial_timed = 0;
 
   // walk rows written so far
   int unsigned walk_rows = 0;
@@ -401,9 +458,10 @@ module tb_dtcm;
     if (latency < need)
       $fatal(1, "dma %s of %h answered %0d cycles after acceptance, at least %0d expected", kind,
              head.addr, latency, need);
-    if (head.free_bank && latency != 2)
-      $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected 2", head.addr,
-             latency);
+    if (head.free_bank && latency != need)
+      $fatal(1, "dma access of %h to a free bank answered after %0d cycles, expected %0d",
+             head.addr, latency, need);
+    if (head.free_bank && head.we && head.strb != 4'hF) dma_partial_timed++;
     if (head.we) begin
       bit drop;
       // a drop completes without the bank in the cycle before the answer,
@@ -517,6 +575,12 @@ module tb_dtcm;
         landing.push_back(a);
         scrub_writes++;
       end
+    end
+    if (rst_n && u_dut.scrub_valid_reg) begin
+      scrub_age++;
+      if (u_dut.grant_scrub != '0 && scrub_age > scrub_wait_worst) scrub_wait_worst = scrub_age;
+    end else begin
+      scrub_age = 0;
     end
     if (u_dut.scrub_valid_reg && !u_dut.grant_scrub[u_dut.scrub_bank_reg] &&
         u_dut.bank_store[u_dut.scrub_bank_reg] &&
@@ -701,7 +765,7 @@ module tb_dtcm;
       end
 
       // the access in the request register
-      if (u_dut.dma_valid_reg && !walk_busy) begin
+      if (u_dut.dma_valid && !walk_busy) begin
         dma_wait++;
         if (dma_wait > max_wait_limit) $fatal(1, "dma starved for %0d cycles", dma_wait);
       end
@@ -710,7 +774,7 @@ module tb_dtcm;
       // a full-word dma access waits at most one cycle behind the secondaries,
       // and two more behind a restarted read-modify-write of its word (the
       // cycle after its read and its write)
-      if (check_dma_turn && u_dut.dma_valid_reg && u_dut.grant_dma == '0) begin
+      if (check_dma_turn && u_dut.dma_valid && u_dut.grant_dma == '0) begin
         dma_blocked++;
         if (dma_blocked > dma_blocked_worst) dma_blocked_worst = dma_blocked;
         if (dma_blocked > DmaLossLimit)
@@ -890,14 +954,14 @@ module tb_dtcm;
       wr_valid <= 4'b0010;
       wr_wait[1] = 0;
     end
-    while (wr_active[1] || dma_active || u_dut.dma_valid_reg) begin
+    while (wr_active[1] || dma_active || u_dut.dma_valid) begin
       ld_valid <= 1'(cycle % 2 == 0);
       ld_primary <= 1'b1;
       ld_addr <= load_addr;
       @(negedge clk);
       wr_valid <= wr_active;
       dma_req  <= dma_active;
-      if (!use_dma || u_dut.dma_valid_reg) span++;
+      if (!use_dma || u_dut.dma_valid) span++;
       if (span > bound)
         $fatal(1, "read-modify-write starved under primary loads (%0d cycles)", span);
     end
@@ -934,7 +998,7 @@ module tb_dtcm;
       wr_valid <= wr_active;
       // the next dma access waits for an empty request register, so dma
       // takes at most two of three cycles of the bank and DrainTurnLimit holds
-      if (!dma_active && !u_dut.dma_valid_reg) begin
+      if (!dma_active && !u_dut.dma_valid) begin
         dma_active = 1'b1;
         dma_we <= 1'($urandom % 2);
         dma_addr <= hot_in_bank(2);
@@ -996,7 +1060,7 @@ module tb_dtcm;
       end
       dma_req <= 1'b1;
 
-      if (n > 1 && !u_dut.dma_valid_reg)
+      if (n > 1 && !u_dut.dma_valid)
         $fatal(1, "dma request register empty in cycle %0d of the skid round", n);
       @(negedge clk);
     end
@@ -1163,27 +1227,9 @@ module tb_dtcm;
     sweep_check();
   endtask
 
-  // backdoor write, used to plant errors and to read never-written words
+  // backdoor write, used to plant errors and to model never-written words
   task automatic ram_poke(logic [WordW-1:0] a, logic [38:0] code);
-    logic [10:0] row = a[12:2];
-    case ({a[1:0], a[14:13]})
-      4'd0: u_dut.g_bank[0].g_tile[0].u_ram.mem[row] = code;
-      4'd1: u_dut.g_bank[0].g_tile[1].u_ram.mem[row] = code;
-      4'd2: u_dut.g_bank[0].g_tile[2].u_ram.mem[row] = code;
-      4'd3: u_dut.g_bank[0].g_tile[3].u_ram.mem[row] = code;
-      4'd4: u_dut.g_bank[1].g_tile[0].u_ram.mem[row] = code;
-      4'd5: u_dut.g_bank[1].g_tile[1].u_ram.mem[row] = code;
-      4'd6: u_dut.g_bank[1].g_tile[2].u_ram.mem[row] = code;
-      4'd7: u_dut.g_bank[1].g_tile[3].u_ram.mem[row] = code;
-      4'd8: u_dut.g_bank[2].g_tile[0].u_ram.mem[row] = code;
-      4'd9: u_dut.g_bank[2].g_tile[1].u_ram.mem[row] = code;
-      4'd10: u_dut.g_bank[2].g_tile[2].u_ram.mem[row] = code;
-      4'd11: u_dut.g_bank[2].g_tile[3].u_ram.mem[row] = code;
-      4'd12: u_dut.g_bank[3].g_tile[0].u_ram.mem[row] = code;
-      4'd13: u_dut.g_bank[3].g_tile[1].u_ram.mem[row] = code;
-      4'd14: u_dut.g_bank[3].g_tile[2].u_ram.mem[row] = code;
-      default: u_dut.g_bank[3].g_tile[3].u_ram.mem[row] = code;
-    endcase
+    void'(ram_backdoor(a, 1'b1, code));
   endtask
 
   // flips one or two codeword bits of a word in the ram and in the model
@@ -1372,13 +1418,10 @@ module tb_dtcm;
     mode = ModeIdle;
   endtask
 
-  // a scrub loaded by a primary load, held off by further primary loads of
-  // its bank, and overtaken by a dma write or by the primary's drain
-  task automatic scrub_cancel_round(bit by_dma);
-    logic [WordW-1:0] a;
+  // a single error planted in a clean word and read by a primary load, whose
+  // further loads keep the bank, so the scrub register waits loaded
+  task automatic scrub_held(output logic [WordW-1:0] a);
     logic [WordW-1:0] other;
-    int unsigned cancels_before = scrub_cancels;
-    int unsigned writes_before = scrub_writes;
     wait_quiet();
     clean_word(a);
     do other = hot_in_bank(bank_of(a)); while (other == a);
@@ -1391,6 +1434,15 @@ module tb_dtcm;
     ld_addr <= a;
     @(negedge clk);
     ld_addr <= other;
+  endtask
+
+  // a scrub loaded by a primary load, held off by further primary loads of
+  // its bank, and overtaken by a dma write or by the primary's drain
+  task automatic scrub_cancel_round(bit by_dma);
+    logic [WordW-1:0] a;
+    int unsigned cancels_before = scrub_cancels;
+    int unsigned writes_before = scrub_writes;
+    scrub_held(a);
     if (by_dma) begin
       dma_active = 1'b1;
       dma_we <= 1'b1;
@@ -1506,15 +1558,7 @@ module tb_dtcm;
       walk_start <= 1'b0;
       repeat (1 + $urandom % 2040) @(negedge clk);
     end else begin
-      clean_word(a);
-      plant(a, 1'b0);
-      @(negedge clk);
-      ld_valid <= 1'b1;
-      ld_primary <= 1'b1;
-      ld_addr <= a;
-      // the primary keeps the bank, so the scrub waits
-      @(negedge clk);
-      ld_addr <= hot_in_bank(bank_of(a));
+      scrub_held(a);
       repeat (3) @(negedge clk);
       if (!u_dut.scrub_valid_reg) $fatal(1, "scrub register not loaded before the reset");
     end
@@ -1596,20 +1640,8 @@ module tb_dtcm;
   // a later drain takes the injection
   task automatic inject_scrub_round(bit double_error);
     logic [WordW-1:0] a;
-    logic [WordW-1:0] other;
     int unsigned writes_before = scrub_writes;
-    wait_quiet();
-    clean_word(a);
-    do other = hot_in_bank(bank_of(a)); while (other == a);
-    wait_scrub_idle();
-    mode = ModeDirected;
-    plant(a, 1'b0);
-    @(negedge clk);
-    ld_valid <= 1'b1;
-    ld_primary <= 1'b1;
-    ld_addr <= a;
-    @(negedge clk);
-    ld_addr <= other;
+    scrub_held(a);
     repeat (3) @(negedge clk);
     inject_arm = 1'b1;
     inject_double = double_error;
@@ -1647,6 +1679,28 @@ module tb_dtcm;
     wait_quiet();
     if (ram_code(a) !== model[a]) $fatal(1, "word %h holds %h, expected %h", a, ram_code(a), model[a]);
     if (drain_drops + dma_wr_err != drops_before) unwritten_uncorr++;
+    mode = ModeIdle;
+  endtask
+
+  // after the walk every word of the array reads as a zero codeword, and a
+  // partial write into one that was never written finds no error
+  task automatic walked_round(bit use_dma);
+    logic [WordW-1:0] a;
+    int unsigned drops_before = drain_drops + dma_wr_err;
+    a = WordW'($urandom);
+    if (model.exists(a)) return;
+    wait_quiet();
+    mode = ModeDirected;
+    if (ram_code(a) !== '0) $fatal(1, "word %h holds %h after the walk", a, ram_code(a));
+    model[a] = '0;
+    // alone on the banks, a partial dma write is answered four cycles after its grant
+    check_dma_stream = use_dma;
+    if (use_dma) dma_access(1, a, $urandom, random_strb(0));
+    else drain_once($urandom % Ctx, a, $urandom, random_strb(0));
+    wait_quiet();
+    check_dma_stream = 0;
+    if (drain_drops + dma_wr_err != drops_before) $fatal(1, "walked word %h reported", a);
+    walked_words++;
     mode = ModeIdle;
   endtask
 
@@ -1771,6 +1825,7 @@ module tb_dtcm;
     end
     for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
     walk_round(0);
+    for (int n = 0; n < 40; n++) walked_round(n % 2 == 1);
     for (int n = 0; n < 20; n++) unwritten_round(n % 2 == 1);
     walk_round(1);
     walk_round(1);
@@ -1807,14 +1862,18 @@ module tb_dtcm;
              scrub_writes, scrub_cancels, scrub_refused, report_multi);
     $display("walks %0d, cycles of dma waiting on a walk %0d, unwritten words reported %0d",
              walks_done, walk_waiters, unwritten_uncorr);
+    $display("walked words written in part without error %0d, partial dma writes timed %0d",
+             walked_words, dma_partial_timed);
     $display("injections into drains %0d, into dma %0d, double %0d", injections_drain,
              injections_dma, injections_double);
     $display("dma losses in a row at most %0d, bound %0d", dma_blocked_worst, DmaLossLimit);
+    $display("scrub write at most %0d cycles after the register was loaded", scrub_wait_worst);
     if (ld_corr_seen == 0 || ld_uncorr_seen == 0 || rl_corr_seen == 0 || rl_uncorr_seen == 0 ||
         drain_corr_merges == 0 || drain_drops == 0 || dma_rd_corr == 0 || dma_rd_err == 0 ||
         dma_wr_corr == 0 || dma_wr_err == 0 || scrub_writes == 0 || scrub_cancels == 0 ||
         scrub_refused == 0 || report_multi == 0 || walks_done == 0 || walk_waiters == 0 ||
-        unwritten_uncorr == 0 || injections_drain == 0 || injections_dma == 0 ||
+        unwritten_uncorr == 0 || walked_words == 0 || dma_partial_timed == 0 ||
+        injections_drain == 0 || injections_dma == 0 ||
         injections_double == 0)
       $fatal(1, "traffic did not reach every error case");
 
