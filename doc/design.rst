@@ -611,6 +611,82 @@ packet as a fault packet. The fault is therefore reported for any packet of a
 line whose fill fails, whichever beat had the error, and a later fetch of the
 line tries the fill again.
 
+I-TCM error checking
+~~~~~~~~~~~~~~~~~~~~
+
+Each bank row holds two (74,66) codewords, lanes 0 and 1 and lanes 2 and 3.
+Every lane pair of both banks has its own decoder on the RAM output, so
+whichever reader took a bank in the cycle before finds its corrected pair and
+flags in the next cycle. Port P, port S, a DMA read and the read of a
+read-modify-write all use the decoders of the bank they read, and port P never
+waits for anything that port S or DMA finds.
+
+A fetch port registers the raw packet, the corrected packet and the flags at
+the end of F2. A packet with a correctable error is not written in PB. Its
+context goes on at the address predicted for it, with the history and return
+stack pointer after the packet, the way a dropped prediction is repaired, and
+its younger packets in F1 and F2 are dropped. In the same cycle the corrected
+packet goes back into F2 of its port from a register, and the port's F1 makes
+no request, so the packet is decoded and written in PB two cycles after the
+error-free fetch would have been. The next packet of the context, fetched from
+the predicted address in the following cycle, follows one cycle behind it.
+Prediction drops are decided again on the corrected packet. A packet with an
+uncorrectable pair is written as a fault packet and traps with cause 1 at WB.
+An error in a packet that is already a fault packet, or whose context is
+redirected in PB, is only reported.
+
+The DMA port has one request register. A request is granted when the
+register is free or issues in the same cycle, and a full pair write is
+encoded on its way into it. The register issues to its bank in a cycle in
+which no fetch port, walk, read-modify-write or scrub uses the bank, and the
+answer leaves two cycles after the bank access, at least three cycles after
+the grant. Answers therefore leave in grant order, and full pairs move at one
+per cycle while their banks are free.
+
+A write with fewer than eight strobes, including every debug write, is a
+read-modify-write. It reads its pair from the request register, registers the
+corrected pair in the next cycle, merges the strobed bytes, sets the valid bit
+of each lane that a strobe reaches (an operation is valid unless it is the
+canonical nop) and encodes in the cycle after, and writes when the bank is
+next free. The request register does not issue again until the write is done,
+so the read of the next read-modify-write always follows the write of the one
+before. A walk that starts between the read and the write sends the
+read-modify-write back to its read after the walk. An uncorrectable read
+leaves the pair as it is and answers the write with ``werr``.
+
+Bank rank, from first to last:
+
+=============================== =====================================================
+Access                          Condition
+=============================== =====================================================
+port P fetch                    every request is served
+port S fetch                    a bank that port P does not use
+walk                            a cycle in which neither fetch port reads either bank
+read-modify-write read or write a bank free of fetch, while no walk runs
+scrub write                     a bank free of the above
+DMA request register            a bank free of the above, no read-modify-write open
+=============================== =====================================================
+
+A DMA access, read-modify-write or scrub that waits for a fetch port makes
+port S leave that bank in the next cycle, except to a context's first fetch
+after a redirect, and port S leaves both banks while the walk runs. Each scrub
+delays a DMA access to its bank by one cycle at most.
+
+The scrub register is loaded at the end of the decode cycle from the first
+corrected pair of that cycle, with its check bits corrected as well. A walk, a
+full pair write or a read-modify-write write to the same pair, in that cycle
+or while the scrub waits, cancels it. Nothing loads it while checking is off or
+a walk runs.
+
+The walk writes the same row of all eight RAMs in each cycle in which no fetch
+port reads the I-TCM, so it takes 2048 cycles when nothing fetches. An armed
+injection inverts codeword bits 0 and 1 at the RAM inputs of the next DMA
+write that reaches its bank, a full pair at its issue or a read-modify-write
+at its write, and that cycle raises ``inject_done`` one cycle later. The
+report registers take the number of corrected pairs, the uncorrectable flag
+and a pair address (an uncorrectable one if there is one) of the reads
+decoded in a cycle, so a fetch can report two pairs at once.
+
 Thread scheduler
 ----------------
 
