@@ -35,7 +35,11 @@ module dkd_fetch_chk #(
     input logic                               p_hold,
     input logic                               s_hold,
     input logic                               p_itcm_corr,
-    input logic                               s_itcm_corr
+    input logic                               s_itcm_corr,
+    input logic                               s_itcm,
+    input logic [                      C-1:0] bank,
+    input logic [                      C-1:0] fresh_reg,
+    input logic [                        1:0] s_yield
 );
 
   // port s never serves the primary, and one context is fetched by one port
@@ -58,6 +62,10 @@ module dkd_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) p_hold |-> $past(p_itcm_corr));
   a_s_hold_own :
   assert property (@(posedge clk) disable iff (!rst_n) s_hold |-> $past(s_itcm_corr));
+  // port s leaves a bank that dma, a scrub or the walk waits for, except to a fresh context
+  a_s_yield :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_itcm |-> !s_yield[bank[s_ctx]] || fresh_reg[s_ctx]);
   c_p_hold :
   cover property (@(posedge clk) disable iff (!rst_n) p_hold);
   c_s_hold :
@@ -157,5 +165,9 @@ bind dkd_fetch dkd_fetch_chk u_fetch_chk (
     .p_hold           (p_hold),
     .s_hold           (s_hold),
     .p_itcm_corr      (p_itcm_corr),
-    .s_itcm_corr      (s_itcm_corr)
+    .s_itcm_corr      (s_itcm_corr),
+    .s_itcm           (s_itcm),
+    .bank             (bank),
+    .fresh_reg        (fresh_reg),
+    .s_yield          (s_yield)
 );
