@@ -219,10 +219,12 @@ module tb_fetch;
     put_packet(Ctx3Func + 16, PK_RET);
   endfunction
 
-  // cycles in which the write of a partial dma write waits for a fetch port
+  // cycles in which the write of a partial dma write waits for a fetch port, and restarts
   int rmw_write_waits = 0;
+  int rmw_restarts = 0;
 
   always @(posedge clk) begin
+    if (rst_n && u_fetch.u_itcm.rmw_read_go) rmw_restarts++;
     if (rst_n && u_fetch.u_itcm.rmw_state_reg == 3'd4 && !u_fetch.u_itcm.rmw_write_go)
       rmw_write_waits++;
   end
@@ -1046,6 +1048,31 @@ module tb_fetch;
     if (inject_pulses != 2 || corr_total != 1 || uncorr_total != 1) $fatal(1, "injection report");
     itcm_inject_double = 1'b0;
     $display("dma: single and double injection");
+
+    // checking off: raw data, no error, no report, no scrub, narrow writes merge the raw pair
+    reqs.delete();
+    reqs.push_back(req(1, addr, data, 8'hFF));
+    dma_stream(reqs);
+    itcm_ecc_en = 1'b0;
+    clear_report();
+    plant(addr, 9);
+    reqs.delete();
+    reqs.push_back(req(0, addr));
+    dma_stream(reqs);
+    repeat (5) @(negedge clk);
+    if (answers[0].rdata != (data ^ 64'h200) || answers[0].err) $fatal(1, "read with checking off");
+    expect_pair(addr, model_words(data) ^ 78'h200, "no scrub with checking off");
+    plant(addr, 60);
+    reqs.delete();
+    reqs.push_back(req(1, addr, 64'h77, 8'h01));
+    dma_stream(reqs);
+    want = data ^ 64'h200 ^ (64'd1 << 59);
+    want[7:0] = 8'h77;
+    if (answers[0].err) $fatal(1, "narrow write with checking off answered with an error");
+    expect_pair(addr, model_words(want), "narrow write with checking off");
+    if (corr_total != 0 || uncorr_total != 0) $fatal(1, "report with checking off");
+    itcm_ecc_en = 1'b1;
+    $display("dma: checking off gives raw data and writes fresh check bits");
   endtask
 
   // walk over both banks, dma waiting, then a reset in the middle of a walk
@@ -1054,6 +1081,8 @@ module tb_fetch;
     int start;
     int busy_cycles;
     int fetch_cycles;
+    bit [31:0] addr;
+    bit [63:0] data;
     bit [77:0] nop_words = model_words({Nop, Nop});
     bit [77:0] kept;
 
@@ -1107,6 +1136,34 @@ module tb_fetch;
     if (fetch_cycles < 100 || busy_cycles < 2047 + fetch_cycles || busy_cycles > 2049 + fetch_cycles)
       $fatal(1, "walk with fetch took %0d cycles, %0d of them fetch", busy_cycles, fetch_cycles);
     $display("walk: %0d cycles beside %0d primary fetch cycles", busy_cycles, fetch_cycles);
+
+    // a walk that starts between the read and the write of a narrow write sends it back to its read
+    rmw_restarts = 0;
+    for (int delay = 0; delay <= 2; delay++) begin
+      addr = DmaBase + 32'(8 * delay);
+      data = {$urandom, $urandom};
+      reqs.delete();
+      reqs.push_back(req(1, addr, data, 8'h5A));
+      fork
+        dma_stream(reqs);
+        begin
+          while (!itcm_dma_gnt) @(posedge clk);
+          repeat (delay) @(posedge clk);
+          @(negedge clk);
+          itcm_walk_start = 1'b1;
+          @(negedge clk);
+          itcm_walk_start = 1'b0;
+        end
+      join
+      while (itcm_walk_busy) @(negedge clk);
+      repeat (10) @(negedge clk);
+      if (answers[0].err) $fatal(1, "narrow write across a walk answered with an error");
+      expect_pair(addr, model_words(merge_pair({Nop, Nop}, data, 8'h5A)),
+                  $sformatf("narrow write with a walk %0d cycles after its grant", delay));
+    end
+    if (rmw_restarts == 0) $fatal(1, "no narrow write started again after a walk");
+    $display("walk: narrow writes met by a walk start again from their read (%0d restarts)",
+             rmw_restarts);
 
     // reset in the middle of a walk ends it, with an access in the first cycle after reset
     pair_set(32'h0000_FFF8, model_words(64'h1234_5678_9ABC_DEF0));
