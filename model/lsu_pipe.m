@@ -9,6 +9,7 @@ const
   P_OPS: 1;
   S_OPS: 2;
   DMA_OPS: 1;
+  ERRORS: 0;
   P_CHOICES: 4 * NWORDS;
   ISSUE_CHOICES: 1 + 14 * NWORDS;
   DMA_CHOICES: 1 + 3 * NWORDS;
@@ -26,7 +27,8 @@ type
   strb_t: enum {LANE0, LANE1, FULL};
   kind_t: enum {LOAD, STORE, LR, SC};
   wait_state_t: enum {W_IDLE, W_HOLD, W_RETRY, W_DATA, W_SCWRITE, W_DONE};
-  writer_t: enum {WR_DRAIN0, WR_DRAIN1, WR_DMA, WR_NONE};
+  stage_t: enum {RMW_IDLE, RMW_READ, RMW_MERGED};
+  writer_t: enum {WR_DRAIN0, WR_DRAIN1, WR_DMA, WR_SCRUB, WR_NONE};
   flags_t: array[ctx_t] of boolean;
 
   op_t: record
@@ -48,6 +50,7 @@ type
     expect: bytes_t;
     granted: boolean;
     read_ok: boolean;
+    ecc: boolean;
   end;
 
   entry_rec_t: record
@@ -56,6 +59,8 @@ type
     word: word_t;
     strb: strb_t;
     value: bit_t;
+    stage: stage_t;
+    kept: bytes_t;
   end;
 
   wait_t: record
@@ -69,10 +74,14 @@ type
   end;
 
   rmw_t: record
-    have: boolean;
-    rdpend: boolean;
+    stage: stage_t;
     kept: bytes_t;
-    age: wait_count_t;
+  end;
+
+  scrub_t: record
+    valid: boolean;
+    word: word_t;
+    value: bytes_t;
   end;
 
   dma_t: record
@@ -92,6 +101,7 @@ type
 
 var
   ram: array[word_t] of bytes_t;
+  err: array[word_t] of boolean;
   ghost: array[word_t] of bytes_t;
   ex1: op_t;
   ex2: ex2_t;
@@ -102,8 +112,11 @@ var
   wb_serial: boolean;
   sb: array[ctx_t] of array[entry_t] of entry_rec_t;
   wt: array[ctx_t] of wait_t;
-  drain: array[ctx_t] of rmw_t;
+  drain_age: array[ctx_t] of wait_count_t;
   dma_rmw: rmw_t;
+  scrub: scrub_t;
+  scrub_cand: scrub_t;
+  err_left: 0..ERRORS;
   dma_port: dma_t;
   dma_skid: dma_t;
   dma: dma_t;
@@ -114,7 +127,7 @@ var
   ghost_link: array[ctx_t] of resv_t;
   retry_age: wait_count_t;
   next_op: op_t;
-  ops_left: array[ctx_t] of 0..S_OPS;
+  ops_left: array[ctx_t] of 0..P_OPS + S_OPS;
   dma_left: 0..DMA_OPS;
 
 -- helpers
@@ -237,6 +250,25 @@ begin
   return false;
 end;
 
+function drain_writer(c: ctx_t): writer_t;
+begin
+  if c = 0 then
+    return WR_DRAIN0;
+  endif;
+  return WR_DRAIN1;
+end;
+
+-- an older entry of the context is between its read and its write
+function rmw_ahead(c: ctx_t; e: entry_t): boolean;
+begin
+  for o: entry_t do
+    if o < e & sb[c][o].valid & sb[c][o].stage != RMW_IDLE then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
 function rl_pick(req: flags_t): ctx_t;
 begin
   if req[0] then
@@ -268,10 +300,15 @@ end;
 
 procedure clear_rmw(var r: rmw_t);
 begin
-  r.have := false;
-  r.rdpend := false;
+  r.stage := RMW_IDLE;
   undefine r.kept;
-  r.age := 0;
+end;
+
+procedure clear_scrub(var x: scrub_t);
+begin
+  x.valid := false;
+  undefine x.word;
+  undefine x.value;
 end;
 
 procedure clear_entry(var x: entry_rec_t);
@@ -281,6 +318,8 @@ begin
   undefine x.word;
   undefine x.strb;
   undefine x.value;
+  x.stage := RMW_IDLE;
+  undefine x.kept;
 end;
 
 procedure clear_dma(var d: dma_t);
@@ -322,32 +361,42 @@ end;
 
 -- one clock cycle
 
-procedure cycle(cm: flags_t; kill: flags_t);
+procedure cycle(cm: flags_t; kill: flags_t; upset: 0..NWORDS);
 var
   ld_req: array[ctx_t] of boolean;
   rl_req: array[ctx_t] of boolean;
   wr_req: array[ctx_t] of boolean;
+  wr_hold: array[ctx_t] of boolean;
+  wr_entry: array[ctx_t] of entry_t;
   wr_strb: array[ctx_t] of strb_t;
   wr_word: array[ctx_t] of word_t;
   wr_value: array[ctx_t] of bit_t;
   wr_sc: array[ctx_t] of boolean;
   wr_phase: array[ctx_t] of boolean;
+  found: boolean;
+  dma_req: boolean;
   dma_phase: boolean;
   dma_finish: boolean;
   dma_accept: boolean;
+  side_req: boolean;
   sec_req: boolean;
   grant_ld: boolean;
   grant_rl: boolean;
   rl_ctx: ctx_t;
   grant_wr: array[ctx_t] of boolean;
   grant_dma: boolean;
+  grant_scrub: boolean;
   contend: boolean;
   drain_contend: boolean;
   primary_took: boolean;
   write_word: word_t;
   write_done: boolean;
   writer: writer_t;
+  read_done: boolean;
+  read_word: word_t;
   read_value: bytes_t;
+  read_err: boolean;
+  scrub_full: boolean;
   ld_value: bytes_t;
   young: array[ctx_t] of boolean;
   ex1_kill: boolean;
@@ -360,12 +409,16 @@ var
   push: boolean;
   overlap: boolean;
   done_wr: array[ctx_t] of boolean;
-  new_ex2: ex2_t;
   new_wb_valid: boolean;
   expect: bytes_t;
   cm_now: array[ctx_t] of array[entry_t] of boolean;
   slot: entry_t;
 begin
+  -- a stored word turns erroneous
+  if upset > 0 then
+    err[upset - 1] := true;
+  endif;
+
   -- expected value of the load in ex1: drained writes, then the context's own
   -- older stores, the one in ex2 included
   undefine expect;
@@ -429,40 +482,61 @@ begin
     if wt[c].state = W_SCWRITE & resv[c].valid then
       wr_sc[c] := resv[c].word = wt[c].word;
     endif;
+    wr_req[c] := false;
+    wr_hold[c] := false;
+    wr_phase[c] := false;
+    wr_entry[c] := 0;
+    undefine wr_word[c];
+    undefine wr_strb[c];
+    undefine wr_value[c];
     if wr_sc[c] then
       wr_req[c] := true;
+      wr_phase[c] := true;
       wr_word[c] := wt[c].word;
       wr_strb[c] := FULL;
       wr_value[c] := wt[c].value;
-    elsif sb[c][0].valid & sb[c][0].committed then
-      wr_req[c] := true;
-      wr_word[c] := sb[c][0].word;
-      wr_strb[c] := sb[c][0].strb;
-      wr_value[c] := sb[c][0].value;
     else
-      wr_req[c] := false;
-      undefine wr_word[c];
-      undefine wr_strb[c];
-      undefine wr_value[c];
-    endif;
-    wr_phase[c] := false;
-    if wr_req[c] then
-      wr_phase[c] := wr_strb[c] = FULL | drain[c].have | drain[c].rdpend;
+      -- the oldest committed entry that is not merging asks for the bank. an
+      -- entry waits while an older one is between its read and its write
+      found := false;
+      for e: entry_t do
+        if !found & sb[c][e].valid & sb[c][e].committed & sb[c][e].stage != RMW_READ
+           & !rmw_ahead(c, e) then
+          found := true;
+          wr_req[c] := true;
+          wr_entry[c] := e;
+          wr_word[c] := sb[c][e].word;
+          wr_strb[c] := sb[c][e].strb;
+          wr_value[c] := sb[c][e].value;
+          wr_phase[c] := sb[c][e].strb = FULL | sb[c][e].stage = RMW_MERGED;
+        endif;
+      endfor;
+      -- the primary keeps its bank while it merges, so that no writer below it
+      -- can restart its read-modify-write
+      if !found & c = 0 & sb[c][0].valid & sb[c][0].stage = RMW_READ then
+        wr_req[c] := true;
+        wr_hold[c] := true;
+      endif;
     endif;
     done_wr[c] := false;
     grant_wr[c] := false;
   endfor;
   rl_req[0] := wt[0].state = W_RETRY;
   rl_req[1] := wt[1].state = W_RETRY & !rl_req[0];
+  dma_req := false;
   dma_phase := false;
-  if dma.valid & dma.write then
-    dma_phase := dma.strb = FULL | dma_rmw.have | dma_rmw.rdpend;
+  if dma.valid then
+    dma_req := !(dma.write & dma.strb != FULL & dma_rmw.stage = RMW_READ);
+    dma_phase := dma.write & (dma.strb = FULL | dma_rmw.stage = RMW_MERGED);
   endif;
+  side_req := dma_req | scrub.valid;
 
-  -- arbitration in the order of the rtl
+  -- arbitration in the order of the rtl. the scrub has the dma rank and goes
+  -- when the dma request register does not want the bank
   grant_ld := false;
   grant_rl := false;
   grant_dma := false;
+  grant_scrub := false;
   contend := false;
   drain_contend := false;
   undefine rl_ctx;
@@ -474,21 +548,25 @@ begin
     rl_ctx := 0;
   elsif wr_req[0] then
     grant_wr[0] := true;
-  elsif dma.valid & (dma_turn | !sec_req) then
-    grant_dma := true;
+  elsif side_req & (dma_turn | !sec_req) then
+    if dma_req then
+      grant_dma := true;
+    else
+      grant_scrub := true;
+    endif;
     contend := sec_req;
   elsif wr_req[1] & (drain_turn | !(rl_req[1] | ld_req[1])) then
     grant_wr[1] := true;
-    contend := dma.valid;
+    contend := side_req;
     drain_contend := rl_req[1] | ld_req[1];
   elsif rl_req[1] then
     grant_rl := true;
     rl_ctx := 1;
-    contend := dma.valid;
+    contend := side_req;
     drain_contend := wr_req[1];
   elsif ld_req[1] then
     grant_ld := true;
-    contend := dma.valid;
+    contend := side_req;
     drain_contend := wr_req[1];
   endif;
   primary_took := ld_req[0] | rl_req[0] | wr_req[0];
@@ -500,53 +578,103 @@ begin
   -- bank access
   write_done := false;
   writer := WR_NONE;
+  read_done := false;
   undefine write_word;
+  undefine read_word;
   undefine read_value;
   for c: ctx_t do
-    if grant_wr[c] then
+    if grant_wr[c] & !wr_hold[c] then
       if wr_phase[c] then
-        if drain[c].have | drain[c].rdpend then
-          ram[wr_word[c]] := merge(drain[c].kept, wr_strb[c], wr_value[c]);
+        if wr_sc[c] then
+          ram[wr_word[c]] := merge(ram[wr_word[c]], wr_strb[c], wr_value[c]);
+        elsif sb[c][wr_entry[c]].stage = RMW_MERGED then
+          ram[wr_word[c]] := merge(sb[c][wr_entry[c]].kept, wr_strb[c], wr_value[c]);
         else
           ram[wr_word[c]] := merge(ram[wr_word[c]], wr_strb[c], wr_value[c]);
         endif;
+        assert wr_sc[c] | wr_entry[c] = 0 "store drained out of order";
+        err[wr_word[c]] := false;
         ghost[wr_word[c]] := merge(ghost[wr_word[c]], wr_strb[c], wr_value[c]);
         write_done := true;
         write_word := wr_word[c];
-        if c = 0 then writer := WR_DRAIN0; else writer := WR_DRAIN1; endif;
+        writer := drain_writer(c);
         done_wr[c] := true;
         if wr_sc[c] then
           assert ghost_link[c].valid "sc without an intact reservation";
           assert ghost_link[c].word = wr_word[c] "sc with a reservation elsewhere";
         endif;
       else
-        read_value := ram[wr_word[c]];
+        read_done := true;
+        read_word := wr_word[c];
       endif;
     endif;
   endfor;
   if grant_dma then
     if dma_phase then
-      if dma_rmw.have | dma_rmw.rdpend then
+      if dma_rmw.stage = RMW_MERGED then
         ram[dma.word] := merge(dma_rmw.kept, dma.strb, dma.value);
       else
         ram[dma.word] := merge(ram[dma.word], dma.strb, dma.value);
       endif;
+      err[dma.word] := false;
       ghost[dma.word] := merge(ghost[dma.word], dma.strb, dma.value);
       write_done := true;
       write_word := dma.word;
       writer := WR_DMA;
     else
-      read_value := ram[dma.word];
+      read_done := true;
+      read_word := dma.word;
     endif;
   endif;
-
-  -- load read in ex1, value checked in ex2
-  undefine ld_value;
+  if grant_scrub then
+    assert lanes_equal(scrub.value, ghost[scrub.word], FULL) "scrub wrote a stale value";
+    ram[scrub.word] := scrub.value;
+    err[scrub.word] := false;
+    write_done := true;
+    write_word := scrub.word;
+    writer := WR_SCRUB;
+  endif;
   if grant_ld then
-    ld_value := ram[ex1.word];
+    read_done := true;
+    read_word := ex1.word;
+  endif;
+  if grant_rl then
+    read_done := true;
+    read_word := wt[rl_ctx].word;
   endif;
 
-  -- reservations, set by an lr read and cleared by other writers
+  -- a read gives the corrected word, so only the flag tells an error
+  read_err := false;
+  if read_done then
+    read_value := ram[read_word];
+    read_err := err[read_word];
+  endif;
+  undefine ld_value;
+  if grant_ld then
+    ld_value := read_value;
+  endif;
+
+  -- scrub register. the word read in the cycle before is decoded now, and a
+  -- write to it in this cycle drops the candidate
+  scrub_full := scrub.valid;
+  if scrub.valid & write_done & writer != WR_SCRUB & write_word = scrub.word then
+    clear_scrub(scrub);
+  endif;
+  if grant_scrub then
+    clear_scrub(scrub);
+  endif;
+  if scrub_cand.valid & !scrub_full & !(write_done & write_word = scrub_cand.word) then
+    scrub := scrub_cand;
+  endif;
+  clear_scrub(scrub_cand);
+  if read_err then
+    scrub_cand.valid := true;
+    scrub_cand.word := read_word;
+    scrub_cand.value := read_value;
+  endif;
+
+  -- reservations, set by an lr read without error and cleared by the writes of
+  -- other contexts and of dma
   for c: ctx_t do
     if write_done & (writer = WR_DMA | (writer = WR_DRAIN0 & c = 1) | (writer = WR_DRAIN1 & c = 0)) then
       if resv[c].valid then
@@ -555,6 +683,8 @@ begin
           undefine resv[c].word;
         endif;
       endif;
+    endif;
+    if write_done & writer != WR_SCRUB & writer != drain_writer(c) then
       if ghost_link[c].valid then
         if ghost_link[c].word = write_word then
           ghost_link[c].valid := false;
@@ -563,7 +693,7 @@ begin
       endif;
     endif;
   endfor;
-  if grant_ld & ex1.kind = LR then
+  if grant_ld & ex1.kind = LR & !read_err then
     resv[ex1.ctx].valid := true;
     resv[ex1.ctx].word := ex1.word;
     ghost_link[ex1.ctx].valid := true;
@@ -571,59 +701,54 @@ begin
   endif;
   if grant_rl then
     if wt[rl_ctx].kind = LR then
-    resv[rl_ctx].valid := true;
-    resv[rl_ctx].word := wt[rl_ctx].word;
-    ghost_link[rl_ctx].valid := true;
-    ghost_link[rl_ctx].word := wt[rl_ctx].word;
+      resv[rl_ctx].valid := true;
+      resv[rl_ctx].word := wt[rl_ctx].word;
+      ghost_link[rl_ctx].valid := true;
+      ghost_link[rl_ctx].word := wt[rl_ctx].word;
     endif;
   endif;
 
-  -- read-modify-write state of the drains and of dma
+  -- read-modify-write state of the drains: read, merge in the next cycle,
+  -- write from the cycle after. any write to the word but a scrub in between
+  -- sends the entry back to its read
   for c: ctx_t do
-    if !wr_req[c] | done_wr[c] then
-      clear_rmw(drain[c]);
-    else
-      if grant_wr[c] & !wr_phase[c] then
-        drain[c].kept := read_value;
-        drain[c].rdpend := true;
-      else
-        if write_done then
-          if write_word = wr_word[c] then
-            drain[c].have := false;
-            drain[c].rdpend := false;
-          endif;
-        endif;
-        drain[c].have := drain[c].have | drain[c].rdpend;
-        drain[c].rdpend := false;
-        if !drain[c].have then
-          undefine drain[c].kept;
+    for e: entry_t do
+      if sb[c][e].valid & !(done_wr[c] & e = wr_entry[c]) then
+        if grant_wr[c] & !wr_hold[c] & !wr_phase[c] & e = wr_entry[c] then
+          sb[c][e].stage := RMW_READ;
+          sb[c][e].kept := read_value;
+        elsif sb[c][e].stage != RMW_IDLE & write_done & writer != WR_SCRUB
+              & write_word = sb[c][e].word then
+          assert c != 0 "primary read-modify-write restarted";
+          sb[c][e].stage := RMW_IDLE;
+          undefine sb[c][e].kept;
+        elsif sb[c][e].stage = RMW_READ then
+          sb[c][e].stage := RMW_MERGED;
         endif;
       endif;
-      if PROGRESS & c = 1 & !primary_took then
-        assert drain[c].age < BOUND "secondary drain starved";
-        drain[c].age := drain[c].age + 1;
-      endif;
+    endfor;
+    if !(sb[c][0].valid & sb[c][0].committed) | done_wr[c] then
+      drain_age[c] := 0;
+    elsif PROGRESS & c = 1 & !primary_took then
+      assert drain_age[c] < BOUND "secondary drain starved";
+      drain_age[c] := drain_age[c] + 1;
     endif;
   endfor;
+
+  -- the same for the dma request register, which finishes at its write
   dma_finish := grant_dma & (!dma.write | dma_phase);
   if !dma.valid | dma_finish then
     clear_rmw(dma_rmw);
   else
     if grant_dma & !dma_phase then
+      dma_rmw.stage := RMW_READ;
       dma_rmw.kept := read_value;
-      dma_rmw.rdpend := true;
-    else
-      if write_done then
-        if write_word = dma.word then
-          dma_rmw.have := false;
-          dma_rmw.rdpend := false;
-        endif;
-      endif;
-      dma_rmw.have := dma_rmw.have | dma_rmw.rdpend;
-      dma_rmw.rdpend := false;
-      if !dma_rmw.have then
-        undefine dma_rmw.kept;
-      endif;
+    elsif dma_rmw.stage != RMW_IDLE & write_done & writer != WR_SCRUB
+          & write_word = dma.word then
+      dma_rmw.stage := RMW_IDLE;
+      undefine dma_rmw.kept;
+    elsif dma_rmw.stage = RMW_READ then
+      dma_rmw.stage := RMW_MERGED;
     endif;
     if PROGRESS & !primary_took then
       assert dma.age < BOUND "dma starved";
@@ -631,7 +756,7 @@ begin
     endif;
   endif;
   if contend then
-    dma_turn := !grant_dma;
+    dma_turn := !(grant_dma | grant_scrub);
   endif;
   if drain_contend then
     drain_turn := !grant_wr[1];
@@ -658,7 +783,8 @@ begin
     clear_dma(dma_port);
   endif;
 
-  -- ex2 answer
+  -- ex2 answer. a load that read an error waits and is retried, unless every
+  -- byte comes from its store buffer
   push := false;
   ex2_wait := false;
   if ex2.valid & (ex2.kind = LOAD | ex2.kind = LR) then
@@ -668,21 +794,21 @@ begin
     for e: entry_t do
       if sb[ex2.ctx][e].valid then
         if sb[ex2.ctx][e].word = ex2.word & overlaps(sb[ex2.ctx][e].strb, ex2.strb) then
-        hit := true;
-        full := sb[ex2.ctx][e].strb = FULL | sb[ex2.ctx][e].strb = ex2.strb;
-        hit_value := sb[ex2.ctx][e].value;
+          hit := true;
+          full := sb[ex2.ctx][e].strb = FULL | sb[ex2.ctx][e].strb = ex2.strb;
+          hit_value := sb[ex2.ctx][e].value;
         endif;
       endif;
     endfor;
     forward := hit & full & ex2.kind = LOAD;
     if forward then
       assert lanes_equal(merge(ex2.expect, FULL, hit_value), ex2.expect, ex2.strb) "forwarded load value";
-    elsif !hit & ex2.granted then
+    elsif !hit & ex2.granted & !ex2.ecc then
       -- the bank was read in ex1
       assert ex2.read_ok "load value from the bank";
     else
       ex2_wait := true;
-      assert (ex2.ctx = 0 -> hit) "primary load waited without an overlap";
+      assert (ex2.ctx = 0 -> hit | ex2.ecc) "primary load waited without an overlap or an error";
     endif;
   elsif ex2.valid & ex2.kind = SC then
     ex2_wait := true;
@@ -724,8 +850,8 @@ begin
         wt[c].go := true;
       case W_RETRY:
         if grant_rl & rl_pick(rl_req) = c then
-          expect := own_view(c, wt[c].word);
-          assert lanes_equal(ram[wt[c].word], expect, wt[c].strb) "retried load value";
+          -- the retry takes the corrected word also when the error is still there
+          assert lanes_equal(read_value, own_view(c, wt[c].word), wt[c].strb) "retried load value";
           wt[c].state := W_DATA;
           if c = 1 then
             retry_age := 0;
@@ -768,7 +894,7 @@ begin
       endif;
     endfor;
     if done_wr[c] & !wr_sc[c] then
-      clear_entry(sb[c][0]);
+      clear_entry(sb[c][wr_entry[c]]);
     endif;
     pack(c);
   endfor;
@@ -780,6 +906,7 @@ begin
     sb[ex2.ctx][slot].word := ex2.word;
     sb[ex2.ctx][slot].strb := ex2.strb;
     sb[ex2.ctx][slot].value := ex2.value;
+    sb[ex2.ctx][slot].stage := RMW_IDLE;
   endif;
 
   -- a waiting operation starts at the end of ex2
@@ -821,6 +948,7 @@ begin
     undefine ex2.value;
     undefine ex2.expect;
     undefine ex2.read_ok;
+    undefine ex2.ecc;
     if ex1.kind = STORE | ex1.kind = SC then
       ex2.value := ex1.value;
     else
@@ -828,6 +956,7 @@ begin
     endif;
     if grant_ld then
       ex2.read_ok := lanes_equal(ld_value, expect, ex1.strb);
+      ex2.ecc := read_err;
     endif;
   else
     ex2.valid := false;
@@ -839,6 +968,7 @@ begin
     undefine ex2.expect;
     undefine ex2.granted;
     undefine ex2.read_ok;
+    undefine ex2.ecc;
   endif;
   ex1 := next_op;
   clear_op(next_op);
@@ -888,6 +1018,7 @@ begin
       ram[w][l] := 0;
       ghost[w][l] := 0;
     endfor;
+    err[w] := false;
   endfor;
   clear_op(ex1);
   clear_op(next_op);
@@ -901,11 +1032,14 @@ begin
       clear_entry(sb[c][e]);
     endfor;
     clear_wait(c);
-    clear_rmw(drain[c]);
+    drain_age[c] := 0;
     resv[c].valid := false;
     ghost_link[c].valid := false;
   endfor;
   clear_rmw(dma_rmw);
+  clear_scrub(scrub);
+  clear_scrub(scrub_cand);
+  err_left := ERRORS;
   clear_dma(dma_port);
   clear_dma(dma_skid);
   clear_dma(dma);
@@ -928,6 +1062,9 @@ begin
   if ex1.valid | ex2.valid | wb_valid | dma_port.valid | dma_skid.valid | dma.valid then
     return false;
   endif;
+  if scrub.valid | scrub_cand.valid then
+    return false;
+  endif;
   for c: ctx_t do
     if wt[c].state != W_IDLE | used(c) > 0 | ops_left[c] > 0 then
       return false;
@@ -945,8 +1082,8 @@ begin
   reset();
 end;
 
--- choices of one cycle: the operation entering ex1, a new dma request, and
--- the commit and flush of the environment
+-- choices of one cycle: the operation entering ex1, a new dma request, the
+-- commit and flush of the environment, and a word that turns erroneous
 
 procedure decode_issue(i: 0..ISSUE_CHOICES-1);
 var j: 0..ISSUE_CHOICES;
@@ -1055,12 +1192,13 @@ begin
   return SC;
 end;
 
-ruleset i: 0..ISSUE_CHOICES-1; d: 0..DMA_CHOICES-1; e: 0..3 do
+ruleset i: 0..ISSUE_CHOICES-1; d: 0..DMA_CHOICES-1; e: 0..3; u: 0..NWORDS do
   rule "cycle"
     !quiet()
     & (i = 0 | (ops_left[issue_ctx(i)] > 0 & may_issue(issue_ctx(i), issue_kind(i))))
     & (d = 0 | (!dma_port.valid & dma_left > 0))
     & !(e % 2 = 1 & wt[1].sticky)
+    & (u = 0 | err_left > 0)
   ==>
   var cm: flags_t;
   var kill: flags_t;
@@ -1077,7 +1215,10 @@ ruleset i: 0..ISSUE_CHOICES-1; d: 0..DMA_CHOICES-1; e: 0..3 do
     cm[1] := e >= 2;
     kill[0] := false;
     kill[1] := e % 2 = 1;
-    cycle(cm, kill);
+    if u > 0 then
+      err_left := err_left - 1;
+    endif;
+    cycle(cm, kill, u);
   end;
 endruleset;
 
@@ -1094,3 +1235,9 @@ invariant "dma request lost"
 
 invariant "dma skid ahead of the request register"
   dma_skid.valid -> dma.valid;
+
+-- a scrub writes the value every reader gets, so it clears no reservation
+invariant "reservation cleared by a scrub"
+  forall c: ctx_t do
+    resv[c].valid = ghost_link[c].valid
+  endforall;
