@@ -11,13 +11,13 @@ the planted faults listed below.
 Model
 -----
 
-The model has two contexts, a primary (context 0) and a secondary
-(context 1), one D-TCM bank with one or two words, and the DMA port with its
-request and skid registers. A word has two byte lanes, and each store, SC or
-DMA write puts one data bit on every lane it writes. Each word also carries an
-error flag, which stands for a correctable error in its codeword. Each context
-has a store buffer of two entries and a waiting operation unit. Slot 3 carries at most one operation per cycle, so the model
-keeps a single EX1, EX2 and WB register.
+The model has two contexts, a primary (context 0) and a secondary (context 1),
+one D-TCM bank with one or two words, and the DMA port with its request and
+skid registers. A word has two byte lanes, and each store, SC or DMA write puts
+one data bit on every lane it writes. Each word also carries an error flag,
+which stands for a correctable error in its codeword. Each context has a store
+buffer of two entries and a waiting operation unit. Slot 3 carries at most one
+operation per cycle, so the model keeps a single EX1, EX2 and WB register.
 
 One rule is one clock cycle. Its parameters choose the operation that enters
 EX1, a new request at the DMA port, the environment's commit and flush for the
@@ -116,12 +116,13 @@ S to R                   when R is free and S is full, S moves to R (no request
 ======================== =========================================================
 
 The read-modify-write state of DMA (``dma_rmw``) belongs to R and is cleared
-when R finishes or is empty. R does not ask for the bank in its merge cycle. The DMA turn bit, the primary priority and the
-restart rules act on R. A DMA write is in its bank in the cycle R finishes, so
-that is when the ghost memory takes its lanes and when the reservations of the
-word are cleared. ``dtcm_dma_rvalid`` and ``dtcm_dma_wdone`` follow one cycle
-later and are not modelled, because no check depends on them. The order of DMA
-operations is checked at the bank instead.
+when R finishes or is empty. R does not ask for the bank in its merge cycle.
+The DMA turn bit, the primary priority and the restart rules act on R. A DMA
+write is in its bank in the cycle R finishes, so that is when the ghost memory
+takes its lanes and when the reservations of the word are cleared.
+``dtcm_dma_rvalid`` and ``dtcm_dma_wdone`` follow later and are not modelled,
+because no check depends on them. The order of DMA operations is
+checked at the bank instead.
 
 Each request carries a ghost sequence number given when it is presented. Since
 the port holds one request until it is accepted, that number is also the
