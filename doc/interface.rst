@@ -143,7 +143,6 @@ is skipped, and every other partial write is a read-modify-write of its word
 or pair. Writes into the I-TCM recompute the valid bit stored beside each
 operation. One read burst and one write burst are in progress at a time.
 
-<<<<<<< HEAD
 ================================================ =====================================
 Case                                             Response
 ================================================ =====================================
@@ -160,24 +159,16 @@ Every other beat or burst                        OKAY
 
 Each TCM answers the slave's accesses in the order it took them, and the slave
 keeps at most four accesses open in each TCM. With its bank free, the D-TCM
-takes one word in every cycle and answers it two or three cycles later, so a
-burst to free D-TCM banks moves one word per cycle. The I-TCM answers a pair
-access three or more cycles after it takes it. Read beats leave in the order
-of their bursts, whichever TCM or DECERR they come from, so the first access
-of a burst to one TCM waits until the other TCM has answered every read of
-the bursts before it. The write response of a burst leaves only once its TCM
-has answered every write of the burst.
-=======
-With its bank free, the D-TCM takes one word in every cycle and answers a read
-or a full-word write two cycles later, so a burst to free D-TCM banks moves one
-word per cycle. A read answer carries the corrected word, decoded beside the
-read path in the same cycle. A partial-word write is answered four cycles after
-it is taken: its read, one cycle to correct, merge and encode, and its write.
-Read
-beats leave in the order of their bursts, whichever TCM or DECERR they come
-from. The write response of a burst leaves only once all of its writes are in
-the banks.
->>>>>>> ecc-dtcm
+takes one word in every cycle and answers a read or a full-word write two
+cycles later, so a burst to free D-TCM banks moves one word per cycle. A read
+answer carries the corrected word, decoded beside the read path in the same
+cycle. A partial-word write is answered four cycles after it is taken: its
+read, one cycle to correct, merge and encode, and its write. The I-TCM answers
+a pair access three or more cycles after it takes it. Read beats leave in the
+order of their bursts, whichever TCM or DECERR they come from, so the first
+access of a burst to one TCM waits until the other TCM has answered every read
+of the bursts before it. The write response of a burst leaves only once its
+TCM has answered every write of the burst.
 
 The TCM banks serve the DMA after the primary. In each D-TCM bank the
 primary's load, its retried load and then its store drain or SC.W write come
