@@ -1,5 +1,6 @@
 rtl/lsu/dkd_lsu_align.v
 rtl/lsu/dkd_stbuf.v
+rtl/lsu/dkd_dtcm_dma.v
 rtl/lsu/dkd_dtcm.v
 rtl/lsu/dkd_lsu_wait.v
 rtl/lsu/dkd_lsu_io.v
