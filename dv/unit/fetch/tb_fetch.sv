@@ -616,6 +616,34 @@ module tb_fetch;
     return check;
   endfunction
 
+  // decode of the lane words of a pair: 0 clean, 1 corrected, 2 uncorrectable
+  function automatic int model_decode(bit [77:0] words, output bit [65:0] code);
+    bit [7:0] syndrome;
+    code = {words[71:39], words[32:0]};
+    syndrome = {words[75:72], words[36:33]} ^ model_check(code);
+    if (syndrome == 0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    for (int i = 0; i < 66; i++) begin
+      if (h_column[i] == syndrome) begin
+        code[i] ^= 1'b1;
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  // a narrow write sets the valid bit of each lane that a strobe reaches and keeps the other
+  function automatic bit [77:0] model_merge(bit [65:0] code, bit [63:0] wdata, bit [7:0] strb);
+    bit [63:0] ops = {code[64:33], code[31:0]};
+    bit [65:0] merged;
+    bit [7:0] check;
+    for (int b = 0; b < 8; b++) if (strb[b]) ops[b*8+:8] = wdata[b*8+:8];
+    merged = {(|strb[7:4]) ? (ops[63:32] != Nop) : code[65], ops[63:32],
+              (|strb[3:0]) ? (ops[31:0] != Nop) : code[32], ops[31:0]};
+    check = model_check(merged);
+    return {2'b00, check[7:4], merged[65:33], 2'b00, check[3:0], merged[32:0]};
+  endfunction
+
   // lane words of a pair as the rams hold them, lower lane first
   function automatic bit [77:0] model_words(bit [63:0] ops);
     bit [65:0] code = {ops[63:32] != Nop, ops[63:32], ops[31:0] != Nop, ops[31:0]};
@@ -1048,6 +1076,31 @@ module tb_fetch;
     if (inject_pulses != 2 || corr_total != 1 || uncorr_total != 1) $fatal(1, "injection report");
     itcm_inject_double = 1'b0;
     $display("dma: single and double injection");
+
+    // narrow writes into pairs never written (review case E1) follow the decode of what they find
+    begin
+      automatic int kinds[3] = '{0, 0, 0};
+      for (int n = 0; n < 24; n++) begin
+        automatic bit [77:0] junk = {14'($urandom), $urandom, $urandom};
+        automatic bit [65:0] found;
+        automatic int kind;
+        junk[38:37] = 2'b00;
+        junk[77:76] = 2'b00;
+        if (n < 3) junk = model_words({$urandom, $urandom}) ^ (n == 0 ? 78'd0 : n == 1 ? 78'd4 : 78'd6);
+        addr = DmaBase + 32'h400 + 32'(8 * n);
+        pair_set(addr, junk);
+        kind = model_decode(junk, found);
+        kinds[kind]++;
+        reqs.delete();
+        reqs.push_back(req(1, addr, 64'hC3, 8'h01));
+        dma_stream(reqs);
+        if (answers[0].err != (kind == 2)) $fatal(1, "narrow write into a pair never written: error %0d, decode %0d", answers[0].err, kind);
+        if (kind == 2) expect_pair(addr, junk, "uncorrectable pair never written");
+        else expect_pair(addr, model_merge(found, 64'hC3, 8'h01), "pair never written");
+      end
+      $display("dma: narrow writes into pairs never written: %0d clean, %0d corrected, %0d uncorrectable",
+               kinds[0], kinds[1], kinds[2]);
+    end
 
     // checking off: raw data, no error, no report, no scrub, narrow writes merge the raw pair
     reqs.delete();
