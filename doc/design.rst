@@ -630,7 +630,11 @@ packet goes back into F2 of its port from a register, and the port's F1 makes
 no request, so the packet is decoded and written in PB two cycles after the
 error-free fetch would have been. The next packet of the context, fetched from
 the predicted address in the following cycle, follows one cycle behind it.
-Prediction drops are decided again on the corrected packet. A packet with an
+Prediction drops are decided again on the corrected packet. Port P keeps the
+corrected packet only while its context is still the primary. When the
+primary has moved in that cycle, the packet is dropped as a missed packet is
+and its context fetches it again, so a correction of another context never
+holds port P. A packet with an
 uncorrectable pair is written as a fault packet and traps with cause 1 at WB.
 An error in a packet that is already a fault packet, or whose context is
 redirected in PB, is only reported.

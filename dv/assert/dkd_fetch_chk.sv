@@ -56,6 +56,9 @@ module dkd_fetch_chk #(
   // its own port
   a_p_hold :
   assert property (@(posedge clk) disable iff (!rst_n) p_hold |-> !p_fire);
+  a_p_hold_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p_hold |-> primary_valid && p_pb_ctx == primary_ctx);
   a_s_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_hold |-> !s_fire);
   a_p_hold_own :

@@ -54,7 +54,8 @@ module dkd_fetch_port #(
     input wire              upd_is_call,
     input wire              upd_is_ret,
 
-    // no f1 request while a corrected packet returns to f2
+    // no f1 request while a corrected packet returns to f2, which it does only when allowed
+    input  wire pb_back_ok,
     output wire f1_hold,
 
     // occupancy for the buffer credit
@@ -281,19 +282,22 @@ module dkd_fetch_port #(
   wire [PKT_AW-1:0] pb_pred_addr = drop ? pb_seq_addr : pb_pred_addr_reg;
 
   // A packet with a corrected error is not written. Its context continues after it as predicted,
-  // and the corrected packet returns through f2, so it is written two cycles later.
+  // and the corrected packet returns through f2, so it is written two cycles later. Where it may
+  // not return, because port p has moved to another primary, the context fetches it again.
   wire pb_redo = pb_corr_reg & ~pb_fault_reg & ~pb_miss_reg;
+  wire pb_back = pb_redo & pb_back_ok;
 
-  assign redo = pb_live & pb_redo;
-  assign f1_hold = pb_valid_reg & pb_corr_reg;
+  assign redo = pb_live & pb_back;
+  assign f1_hold = pb_valid_reg & pb_corr_reg & pb_back_ok;
 
   assign pb_push = pb_live & ~pb_miss_reg & ~pb_redo;
   assign pb_miss = pb_live & pb_miss_reg;
   assign pb_record = {pb_info_reg, pb_pred_addr, 4'd0, pb_taken, pb_uop, pb_pc};
   assign pb_fix = pb_live & (drop | pb_miss_reg | pb_redo);
-  assign pb_fix_pc = pb_redo ? {pb_pred_addr_reg, 4'd0} : pb_miss_reg ? pb_pc : {pb_seq_addr, 4'd0};
-  assign pb_fix_hist = pb_redo ? pb_hist_after_reg : pb_info_reg[InfoHistLsb+:HIST_W];
-  assign pb_fix_ptr = pb_redo ? pb_ptr_after_reg : pb_info_reg[InfoPtrLsb+:PTR_W];
+  assign pb_fix_pc = pb_back ? {pb_pred_addr_reg, 4'd0} : (pb_miss_reg | pb_redo) ? pb_pc :
+      {pb_seq_addr, 4'd0};
+  assign pb_fix_hist = pb_back ? pb_hist_after_reg : pb_info_reg[InfoHistLsb+:HIST_W];
+  assign pb_fix_ptr = pb_back ? pb_ptr_after_reg : pb_info_reg[InfoPtrLsb+:PTR_W];
 
   assign f2_addr = f2_addr_reg;
   assign f2_busy = f2_valid_reg;

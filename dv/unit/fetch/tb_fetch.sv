@@ -222,9 +222,16 @@ module tb_fetch;
   // cycles in which the write of a partial dma write waits for a fetch port, and restarts
   int rmw_write_waits = 0;
   int rmw_restarts = 0;
+  int p_refetches = 0;
+  int p_returns = 0;
+  int s_returns = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_fetch.u_itcm.rmw_read_go) rmw_restarts++;
+    if (rst_n && u_fetch.u_port_p.pb_live && u_fetch.u_port_p.pb_redo && !u_fetch.u_port_p.pb_back)
+      p_refetches++;
+    if (rst_n && u_fetch.u_port_p.redo) p_returns++;
+    if (rst_n && u_fetch.u_port_s.redo) s_returns++;
     if (rst_n && u_fetch.u_itcm.rmw_state_reg == 3'd4 && !u_fetch.u_itcm.rmw_write_go)
       rmw_write_waits++;
   end
@@ -1505,6 +1512,9 @@ module tb_fetch;
     planted = 0;
     planting = 1;
     switching = 1;
+    p_returns = 0;
+    s_returns = 0;
+    p_refetches = 0;
     dma_on = 1;
     fork
       dma_traffic();
@@ -1519,7 +1529,8 @@ module tb_fetch;
     for (int ctx = 0; ctx < C; ctx++)
       if (pops[ctx] < 50) $fatal(1, "ctx %0d made little progress with errors and switches", ctx);
     if (corr_total < 10 || uncorr_total != 0) $fatal(1, "switching run with errors: %0d corrected", corr_total);
-    $display("errors with switches: %0d planted, %0d corrected", planted, corr_total);
+    $display("errors with switches: %0d planted, %0d corrected, %0d packets corrected on port p, %0d on port s, %0d fetched again after a primary move",
+             planted, corr_total, p_returns, s_returns, p_refetches);
     restore_image();
 
     // error checking, directed
