@@ -630,14 +630,15 @@ packet goes back into F2 of its port from a register, and the port's F1 makes
 no request, so the packet is decoded and written in PB two cycles after the
 error-free fetch would have been. The next packet of the context, fetched from
 the predicted address in the following cycle, follows one cycle behind it.
-Prediction drops are decided again on the corrected packet. Port P keeps the
-corrected packet only while its context is still the primary. When the
-primary has moved in that cycle, the packet is dropped as a missed packet is
-and its context fetches it again, so a correction of another context never
-holds port P. A packet with an
-uncorrectable pair is written as a fault packet and traps with cause 1 at WB.
-An error in a packet that is already a fault packet, or whose context is
-redirected in PB, is only reported.
+Prediction drops are decided again on the corrected packet.
+
+Port P keeps a corrected packet only while its context is still the primary.
+When the primary has moved in that cycle, the packet is not written and its
+context fetches it again from its own address, so a correction of another
+context never holds port P. A packet with an uncorrectable pair is written as
+a fault packet and traps with cause 1 at WB. An error in a packet that is
+already a fault packet, or whose context is redirected in PB, is only
+reported.
 
 The DMA port has one request register. A request is granted when the
 register is free or issues in the same cycle, and a full pair write is
@@ -684,9 +685,10 @@ a walk runs.
 
 The walk writes the same row of all eight RAMs in each cycle in which no fetch
 port reads the I-TCM, so it takes 2048 cycles when nothing fetches. An armed
-injection inverts codeword bits 0 and 1 at the RAM inputs of the next DMA
-write that reaches its bank, a full pair at its issue or a read-modify-write
-at its write, and that cycle raises ``inject_done`` one cycle later. The
+injection inverts codeword bit 0, or bits 0 and 1, at the RAM inputs of the
+next DMA write that reaches its bank (a full pair at its issue, a
+read-modify-write at its write), and ``inject_done`` is high in the next
+cycle. The
 report registers take the number of corrected pairs, the uncorrectable flag
 and a pair address (an uncorrectable one if there is one) of the reads
 decoded in a cycle, so a fetch can report two pairs at once.
