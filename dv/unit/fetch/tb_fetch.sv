@@ -1094,6 +1094,12 @@ module tb_fetch;
         junk[38:37] = 2'b00;
         junk[77:76] = 2'b00;
         if (n < 3) junk = model_words({$urandom, $urandom}) ^ (n == 0 ? 78'd0 : n == 1 ? 78'd4 : 78'd6);
+        if (n == 3) begin
+          // a stored valid bit that disagrees with its operation is kept by a write of the other lane
+          automatic bit [65:0] code = {1'b0, $urandom | 32'h1, 1'b1, $urandom};
+          automatic bit [7:0] check = model_check(code);
+          junk = {2'b00, check[7:4], code[65:33], 2'b00, check[3:0], code[32:0]};
+        end
         addr = DmaBase + 32'h400 + 32'(8 * n);
         pair_set(addr, junk);
         kind = model_decode(junk, found);
