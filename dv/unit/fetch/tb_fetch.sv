@@ -222,9 +222,16 @@ module tb_fetch;
   // cycles in which the write of a partial dma write waits for a fetch port, and restarts
   int rmw_write_waits = 0;
   int rmw_restarts = 0;
+  int p_refetches = 0;
+  int p_returns = 0;
+  int s_returns = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_fetch.u_itcm.rmw_read_go) rmw_restarts++;
+    if (rst_n && u_fetch.u_port_p.pb_live && u_fetch.u_port_p.pb_redo && !u_fetch.u_port_p.pb_back)
+      p_refetches++;
+    if (rst_n && u_fetch.u_port_p.redo) p_returns++;
+    if (rst_n && u_fetch.u_port_s.redo) s_returns++;
     if (rst_n && u_fetch.u_itcm.rmw_state_reg == 3'd4 && !u_fetch.u_itcm.rmw_write_go)
       rmw_write_waits++;
   end
@@ -614,6 +621,34 @@ module tb_fetch;
     bit [7:0] check = '0;
     for (int i = 0; i < 66; i++) if (code[i]) check ^= h_column[i];
     return check;
+  endfunction
+
+  // decode of the lane words of a pair: 0 clean, 1 corrected, 2 uncorrectable
+  function automatic int model_decode(bit [77:0] words, output bit [65:0] code);
+    bit [7:0] syndrome;
+    code = {words[71:39], words[32:0]};
+    syndrome = {words[75:72], words[36:33]} ^ model_check(code);
+    if (syndrome == 0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    for (int i = 0; i < 66; i++) begin
+      if (h_column[i] == syndrome) begin
+        code[i] ^= 1'b1;
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  // a narrow write sets the valid bit of each lane that a strobe reaches and keeps the other
+  function automatic bit [77:0] model_merge(bit [65:0] code, bit [63:0] wdata, bit [7:0] strb);
+    bit [63:0] ops = {code[64:33], code[31:0]};
+    bit [65:0] merged;
+    bit [7:0] check;
+    for (int b = 0; b < 8; b++) if (strb[b]) ops[b*8+:8] = wdata[b*8+:8];
+    merged = {(|strb[7:4]) ? (ops[63:32] != Nop) : code[65], ops[63:32],
+              (|strb[3:0]) ? (ops[31:0] != Nop) : code[32], ops[31:0]};
+    check = model_check(merged);
+    return {2'b00, check[7:4], merged[65:33], 2'b00, check[3:0], merged[32:0]};
   endfunction
 
   // lane words of a pair as the rams hold them, lower lane first
@@ -1049,6 +1084,37 @@ module tb_fetch;
     itcm_inject_double = 1'b0;
     $display("dma: single and double injection");
 
+    // narrow writes into pairs never written (review case E1) follow the decode of what they find
+    begin
+      automatic int kinds[3] = '{0, 0, 0};
+      for (int n = 0; n < 24; n++) begin
+        automatic bit [77:0] junk = {14'($urandom), $urandom, $urandom};
+        automatic bit [65:0] found;
+        automatic int kind;
+        junk[38:37] = 2'b00;
+        junk[77:76] = 2'b00;
+        if (n < 3) junk = model_words({$urandom, $urandom}) ^ (n == 0 ? 78'd0 : n == 1 ? 78'd4 : 78'd6);
+        if (n == 3) begin
+          // a stored valid bit that disagrees with its operation is kept by a write of the other lane
+          automatic bit [65:0] code = {1'b0, $urandom | 32'h1, 1'b1, $urandom};
+          automatic bit [7:0] check = model_check(code);
+          junk = {2'b00, check[7:4], code[65:33], 2'b00, check[3:0], code[32:0]};
+        end
+        addr = DmaBase + 32'h400 + 32'(8 * n);
+        pair_set(addr, junk);
+        kind = model_decode(junk, found);
+        kinds[kind]++;
+        reqs.delete();
+        reqs.push_back(req(1, addr, 64'hC3, 8'h01));
+        dma_stream(reqs);
+        if (answers[0].err != (kind == 2)) $fatal(1, "narrow write into a pair never written: error %0d, decode %0d", answers[0].err, kind);
+        if (kind == 2) expect_pair(addr, junk, "uncorrectable pair never written");
+        else expect_pair(addr, model_merge(found, 64'hC3, 8'h01), "pair never written");
+      end
+      $display("dma: narrow writes into pairs never written: %0d clean, %0d corrected, %0d uncorrectable",
+               kinds[0], kinds[1], kinds[2]);
+    end
+
     // checking off: raw data, no error, no report, no scrub, narrow writes merge the raw pair
     reqs.delete();
     reqs.push_back(req(1, addr, data, 8'hFF));
@@ -1452,6 +1518,9 @@ module tb_fetch;
     planted = 0;
     planting = 1;
     switching = 1;
+    p_returns = 0;
+    s_returns = 0;
+    p_refetches = 0;
     dma_on = 1;
     fork
       dma_traffic();
@@ -1466,7 +1535,8 @@ module tb_fetch;
     for (int ctx = 0; ctx < C; ctx++)
       if (pops[ctx] < 50) $fatal(1, "ctx %0d made little progress with errors and switches", ctx);
     if (corr_total < 10 || uncorr_total != 0) $fatal(1, "switching run with errors: %0d corrected", corr_total);
-    $display("errors with switches: %0d planted, %0d corrected", planted, corr_total);
+    $display("errors with switches: %0d planted, %0d corrected, %0d packets corrected on port p, %0d on port s, %0d fetched again after a primary move",
+             planted, corr_total, p_returns, s_returns, p_refetches);
     restore_image();
 
     // error checking, directed
