@@ -88,7 +88,7 @@
     ecc_readers_primary();
     ecc_readers_secondary();
     for (int i = 0; i < 40; i++) ecc_data(i, ecc_pattern(i));
-    load_words(ecc_words);
+    ecc_load();
     ecc_plant_pair(EW_PLOAD_S, EW_PLOAD_D);
     plant_dtcm(ew(EW_PCHECK_S), 39'd1 << 35);
     plant_dtcm(ew(EW_PCHECK_D), 39'd3 << 33);
@@ -157,7 +157,7 @@
     ecc_forward_body(8, 1);
     ecc_finish_secondary(1);
     for (int i = 0; i < 16; i++) ecc_data(i, 32'h0000_0011 | (32'(i) << 24));
-    load_words(ecc_words);
+    ecc_load();
     for (int base = 0; base < 16; base += 8) begin
       plant_dtcm_error(ew(base), 0, 4);
       plant_dtcm_error(ew(base + 1), 1, 4);
@@ -200,7 +200,7 @@
       else ecc_finish_secondary(1);
     end
     for (int c = 0; c < 2; c++) for (int i = 0; i < 8; i++) ecc_data(64 * c + i, ecc_pattern(i));
-    load_words(ecc_words);
+    ecc_load();
     plant_dtcm_error(ECC_DATA + 4, 0, 13);
     plant_dtcm_error(ECC_DATA + 32'h104, 0, 36);
     ecc_start(secondary_pc);
@@ -288,6 +288,7 @@
     ecc_op(lw(20, 31, 12));
     ecc_op(sw(27, 31, 8));
     ecc_finish_primary(4'b0000);
+    ecc_load();
     ecc_start(secondary_pc);
     wait_end();
     halt_all();

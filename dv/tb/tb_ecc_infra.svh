@@ -110,13 +110,27 @@
   endtask
 
   // planting: flip codeword bits in the ram model and tell the reference model
+  // the codeword under a planted error must be the one the model expects, so that a
+  // wrong ram mapping or a wrong check bit of the writer is caught here
   function automatic void plant_dtcm(bit [31:0] addr, bit [38:0] mask);
-    dtcm_ram_write(addr[16:2], dtcm_ram_read(addr[16:2]) ^ mask);
+    bit [38:0] stored = dtcm_ram_read(addr[16:2]);
+    bit [38:0] expected = ecc_d_encode(iss.dtcm[addr[16:2]]);
+    if (iss.d_flip.exists(addr[16:2])) expected ^= iss.d_flip[addr[16:2]];
+    if (iss.dtcm_valid[addr[16:2]] == 4'hF && stored != expected)
+      dkd_tb_pkg::fail($sformatf("d-tcm %08x holds codeword %010x before planting, model %010x", addr, stored,
+                                 expected));
+    dtcm_ram_write(addr[16:2], stored ^ mask);
     iss.plant_dtcm(addr, mask);
   endfunction
 
   function automatic void plant_itcm(bit [31:0] addr, bit [73:0] mask);
-    itcm_pair_write(addr, itcm_pair_read(addr) ^ mask);
+    bit [73:0] stored = itcm_pair_read(addr);
+    bit [73:0] expected = ecc_i_encode(iss.itcm[{addr[15:3], 1'b0}], iss.itcm[{addr[15:3], 1'b1}]);
+    if (iss.i_flip.exists(addr[15:3])) expected ^= iss.i_flip[addr[15:3]];
+    if (iss.itcm_loaded[{addr[15:3], 1'b0}] && iss.itcm_loaded[{addr[15:3], 1'b1}] && stored != expected)
+      dkd_tb_pkg::fail($sformatf("i-tcm pair %08x holds codeword %019x before planting, model %019x", addr, stored,
+                                 expected));
+    itcm_pair_write(addr, stored ^ mask);
     iss.plant_itcm(addr, mask);
   endfunction
 

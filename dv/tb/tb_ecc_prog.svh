@@ -11,7 +11,7 @@
 
   localparam bit [31:0] ECC_HANDLER = 32'h0000_1000;
   localparam bit [31:0] ECC_DATA = 32'h0002_1000;
-  localparam bit [31:0] ECC_FLAGS = 32'h0002_1F00;
+  localparam bit [31:0] ECC_FLAGS = 32'h0002_1700;
 
   bit [31:0] ecc_words[bit [31:0]];
   bit [31:0] ecc_at;
@@ -56,7 +56,7 @@
 
   // the context's flag word in ECC_FLAGS, then a loop
   function automatic void ecc_finish_secondary(int c);
-    ecc_pkt(addi(9, 0, 1), OP_NOP, OP_NOP, lui(8, 20'(ECC_FLAGS >> 12)));
+    ecc_pkt(addi(9, 0, 1), lui(8, 20'(ECC_FLAGS >> 12)));
     ecc_op(sw(9, 8, int'(ECC_FLAGS[11:0]) + 4 * c));
     ecc_op(jal(0, rel(ecc_at, ecc_at)));
   endfunction
@@ -64,7 +64,7 @@
   // the primary waits for the flags of the given contexts, then ends the test
   function automatic void ecc_finish_primary(bit [3:0] wait_for);
     bit [31:0] loop;
-    ecc_op(lui(8, 20'(ECC_FLAGS >> 12)));
+    ecc_pkt(lui(8, 20'(ECC_FLAGS >> 12)));
     for (int c = 1; c < NCTX; c++) begin
       if (!wait_for[c]) continue;
       loop = ecc_at;
@@ -86,10 +86,14 @@
     return 32'h5A00_0000 | (32'(index) << 12) | 32'h0000_0C3C ^ 32'(index * 32'h0101);
   endfunction
 
-  // program and data in, flags cleared, context 0 started, the others as asked
-  task automatic ecc_start(bit [31:0] secondary_pc[NCTX]);
+  // program and data in with the flags cleared, before any error is planted
+  task automatic ecc_load();
     for (int c = 0; c < NCTX; c++) ecc_words[ECC_FLAGS+4*c] = 0;
     load_words(ecc_words);
+  endtask
+
+  // context 0 started, the others as asked
+  task automatic ecc_start(bit [31:0] secondary_pc[NCTX]);
     dkd_tb_pkg::checking = 1;
     start_context(0, boot_addr);
     for (int c = 1; c < NCTX; c++) if (secondary_pc[c] != 0) start_context(c, secondary_pc[c]);

@@ -706,6 +706,9 @@ module tb_top;
     bit [31:0] tcm_words[bit [31:0]];
     foreach (words[addr]) begin
       iss.write_word(addr, words[addr]);
+      // every tcm word of an image is written whole, or its pair merged, with fresh check bits
+      if (region_of(addr) == REGION_DTCM) iss.d_written(addr[16:2], dkd_tb_pkg::cycle);
+      if (region_of(addr) == REGION_ITCM) iss.i_written(addr[15:3]);
       if (region_of(addr) != REGION_CACHE) tcm_words[addr] = words[addr];
       else for (int b = 0; b < 4; b++) u_mem.mem[{addr[31:2], 2'b00}+b] = words[addr][8*b+:8];
     end
