@@ -14,7 +14,8 @@ module dkd_apb_host #(
     input  logic              pslverr
 );
 
-  int timeout = 2000;
+  // a resume or primary write waits for a whole walk of 2048 rows
+  int timeout = 4000;
   int errors = 0;
   bit busy = 0;
   longint now = 0;

@@ -588,6 +588,7 @@ package dkd_model_pkg;
     longint ecc_count_min[2];
     bit ecc_count_open[2];
     bit ecc_addr_seen[2][bit [31:0]];
+    bit ecc_reported[2];
     bit ecc_double_since[2][bit [31:0]];
     longint ecc_walk_start[2];
     bit [38:0] d_flip[bit [14:0]];
@@ -2639,6 +2640,7 @@ package dkd_model_pkg;
         ecc_addr_seen[t].delete();
         ecc_double_since[t].delete();
         ecc_walk_start[t] = -1;
+        ecc_reported[t] = 0;
       end
       ecc_refresh();
     endfunction
@@ -2753,6 +2755,7 @@ package dkd_model_pkg;
       if (!ecc_on[tcm] || kind == 0) return;
       ecc_reports++;
       ecc_addr_seen[tcm][addr] = 1;
+      if (certain) ecc_reported[tcm] = 1;
       if (kind == 1) begin
         ecc_may[2*tcm] = 1;
         ecc_count_open[tcm] = 1;
@@ -3014,7 +3017,7 @@ package dkd_model_pkg;
             foreach (ecc_double_since[t][a])
               if (v != a) return $sformatf(" %s %08x, the one uncorrectable codeword is at %08x;",
                                            t ? "ECC_ITCM_ADDR" : "ECC_DTCM_ADDR", v, a);
-          end else if (!ecc_addr_seen[t].exists(v) && !(v == 0 && ecc_may[2*t+:2] == 0))
+          end else if (!ecc_addr_seen[t].exists(v) && !(v == 0 && !ecc_reported[t]))
             return $sformatf(" %s %08x, no codeword with an error there;", t ? "ECC_ITCM_ADDR" : "ECC_DTCM_ADDR", v);
           if (ecc_must[2*t+1] && ecc_double_since[t].size() > 1 && !ecc_double_since[t].exists(v))
             return $sformatf(" %s %08x is no uncorrectable codeword while one is kept;",

@@ -116,6 +116,11 @@
     bit [38:0] stored = dtcm_ram_read(addr[16:2]);
     bit [38:0] expected = ecc_d_encode(iss.dtcm[addr[16:2]]);
     if (iss.d_flip.exists(addr[16:2])) expected ^= iss.d_flip[addr[16:2]];
+    // a scrub that may have happened is settled by what the ram holds
+    if (iss.d_scrub_maybe.exists(addr[16:2]) && stored == ecc_d_encode(iss.dtcm[addr[16:2]])) begin
+      iss.plant_dtcm(addr, iss.d_flip[addr[16:2]]);
+      expected = stored;
+    end
     if (iss.dtcm_valid[addr[16:2]] == 4'hF && stored != expected)
       dkd_tb_pkg::fail($sformatf("d-tcm %08x holds codeword %010x before planting, model %010x", addr, stored,
                                  expected));
@@ -127,6 +132,11 @@
     bit [73:0] stored = itcm_pair_read(addr);
     bit [73:0] expected = ecc_i_encode(iss.itcm[{addr[15:3], 1'b0}], iss.itcm[{addr[15:3], 1'b1}]);
     if (iss.i_flip.exists(addr[15:3])) expected ^= iss.i_flip[addr[15:3]];
+    if (iss.i_scrub_maybe.exists(addr[15:3]) &&
+        stored == ecc_i_encode(iss.itcm[{addr[15:3], 1'b0}], iss.itcm[{addr[15:3], 1'b1}])) begin
+      iss.plant_itcm(addr, iss.i_flip[addr[15:3]]);
+      expected = stored;
+    end
     if (iss.itcm_loaded[{addr[15:3], 1'b0}] && iss.itcm_loaded[{addr[15:3], 1'b1}] && stored != expected)
       dkd_tb_pkg::fail($sformatf("i-tcm pair %08x holds codeword %019x before planting, model %019x", addr, stored,
                                  expected));

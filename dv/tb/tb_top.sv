@@ -1797,6 +1797,8 @@ module tb_top;
   `include "tb_ecc_infra.svh"
   `include "tb_ecc_prog.svh"
   `include "tb_ecc_dtcm.svh"
+  `include "tb_ecc_itcm.svh"
+  `include "tb_ecc_ctrl.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1860,6 +1862,8 @@ module tb_top;
   `TB_TEST_FAMILY(dtcm_debug_resume, test_dtcm_debug_resume)
   `TB_TEST_FAMILY(dtcm_debug_mix, test_dtcm_debug_mix)
   `TB_TEST_FAMILY(ecc_dtcm_, test_ecc_dtcm)
+  `TB_TEST(ecc_itcm_readers)
+  `TB_TEST_FAMILY(ecc_ctrl_, test_ecc_ctrl)
 
   initial begin
     string text;
