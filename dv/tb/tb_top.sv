@@ -706,6 +706,9 @@ module tb_top;
     bit [31:0] tcm_words[bit [31:0]];
     foreach (words[addr]) begin
       iss.write_word(addr, words[addr]);
+      // every tcm word of an image is written whole, or its pair merged, with fresh check bits
+      if (region_of(addr) == REGION_DTCM) iss.d_written(addr[16:2], dkd_tb_pkg::cycle);
+      if (region_of(addr) == REGION_ITCM) iss.i_written(addr[15:3]);
       if (region_of(addr) != REGION_CACHE) tcm_words[addr] = words[addr];
       else for (int b = 0; b < 4; b++) u_mem.mem[{addr[31:2], 2'b00}+b] = words[addr][8*b+:8];
     end
@@ -1794,6 +1797,8 @@ module tb_top;
   `include "tb_ecc_infra.svh"
   `include "tb_ecc_prog.svh"
   `include "tb_ecc_dtcm.svh"
+  `include "tb_ecc_itcm.svh"
+  `include "tb_ecc_ctrl.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1857,6 +1862,8 @@ module tb_top;
   `TB_TEST_FAMILY(dtcm_debug_resume, test_dtcm_debug_resume)
   `TB_TEST_FAMILY(dtcm_debug_mix, test_dtcm_debug_mix)
   `TB_TEST_FAMILY(ecc_dtcm_, test_ecc_dtcm)
+  `TB_TEST(ecc_itcm_readers)
+  `TB_TEST_FAMILY(ecc_ctrl_, test_ecc_ctrl)
 
   initial begin
     string text;
