@@ -1794,6 +1794,7 @@ module tb_top;
   `include "tb_ecc_infra.svh"
   `include "tb_ecc_prog.svh"
   `include "tb_ecc_dtcm.svh"
+  `include "tb_ecc_iso.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1857,6 +1858,7 @@ module tb_top;
   `TB_TEST_FAMILY(dtcm_debug_resume, test_dtcm_debug_resume)
   `TB_TEST_FAMILY(dtcm_debug_mix, test_dtcm_debug_mix)
   `TB_TEST_FAMILY(ecc_dtcm_, test_ecc_dtcm)
+  `TB_TEST_FAMILY(ecc_iso_, test_ecc_iso)
 
   initial begin
     string text;
