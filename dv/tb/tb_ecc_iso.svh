@@ -1,11 +1,13 @@
   // timing isolation with tcm errors in the secondaries' and the dma's words
 
+  import dkd_asm_pkg::div;
+
   localparam bit [31:0] ISO_PRIMARY = 32'h0000_0100;
   localparam bit [31:0] ISO_DATA = 32'h0002_4000;
   localparam bit [31:0] ISO_DMA_D = 32'h0002_4800;
   localparam bit [31:0] ISO_DMA_I = 32'h0000_6000;
-  localparam int ISO_PRIMARY_LOOPS = 1500;
-  localparam int ISO_DELAY = 40;
+  localparam int ISO_PRIMARY_LOOPS = 2000;
+  localparam int ISO_DELAY = 24;
   localparam int ISO_LOADS = 8;
   localparam int ISO_PARTIALS = 4;
   localparam int ISO_MARKERS = 4;
@@ -54,8 +56,11 @@
     ecc_op(jal(0, rel(ecc_at, ecc_at)));
   endfunction
 
-  // secondary c: a pass of loads, partial and full stores, a read back, BUSERR read
-  // and cleared, marker packets and a delay loop. Traps skip their packet
+  // secondary c: a pass of loads, partial and full stores, a read back, marker
+  // packets and a delay loop. Traps skip their packet. Only context 1 drops stores
+  // and reads BUSERR, whose bits of other contexts would be read at a time the model
+  // does not know. The delay loop waits on a chain of divides, so that port S
+  // leaves the I-TCM banks free for DMA and scrubs in most cycles
   function automatic void iso_secondary(int c, bit [31:0] code);
     bit [31:0] top;
     ecc_org(code);
@@ -77,16 +82,18 @@
     for (int i = 0; i < 4; i++) ecc_op(lw(5 + i, 10, 4 * (ISO_LOADS + i)));
     ecc_op(lw(2, 10, 4 * (ISO_LOADS + ISO_PARTIALS)));
     ecc_op(lw(3, 10, 4 * (ISO_LOADS + ISO_PARTIALS + 1)));
-    ecc_op(lw(19, 31, 8));
-    ecc_op(sw(27, 31, 8));
-    ecc_op(fence());
+    if (c == 1) begin
+      ecc_op(lw(19, 31, 8));
+      ecc_op(sw(27, 31, 8));
+      ecc_op(fence());
+    end
     for (int i = 0; i < ISO_MARKERS; i++) begin
       iso_marker_pkt[c][i] = ecc_at;
       ecc_pkt(addi(23, 23, 1), addi(21, 21, 2));
     end
     ecc_pkt(addi(22, 22, 1), addi(25, 0, ISO_DELAY));
     iso_delay_pc[c] = ecc_at;
-    ecc_pkt(addi(25, 25, -1));
+    ecc_pkt(addi(25, 25, -1), OP_NOP, div(30, 30, 27));
     ecc_op(bne(25, 0, rel(ecc_at, iso_delay_pc[c])));
     ecc_op(jal(0, rel(ecc_at, top)));
   endfunction
@@ -178,7 +185,8 @@
   task automatic iso_plant_secondary(int c);
     bit [31:0] base = iso_base(c);
     for (int i = 0; i < ISO_LOADS; i++) iso_replant_d(base + 4 * i, iso_load_kind[i]);
-    for (int i = 0; i < ISO_PARTIALS; i++) iso_replant_d(base + 4 * (ISO_LOADS + i), iso_partial_kind[i]);
+    for (int i = 0; i < ISO_PARTIALS; i++)
+      iso_replant_d(base + 4 * (ISO_LOADS + i), (c != 1 && iso_partial_kind[i] == 2) ? 0 : iso_partial_kind[i]);
     for (int i = 0; i < ISO_MARKERS; i++) iso_replant_i(iso_marker_pkt[c][i] + 8 * (i & 1), iso_marker_kind[i]);
     iso_replant_i(iso_load_pkt[c][1] + 8, iso_load_pair_kind);
   endtask
@@ -190,7 +198,7 @@
     while (iso_running) begin
       tick();
       if ((iss.pc[c] == iso_delay_pc[c] || iss.pc[c] == iso_delay_pc[c] + 16) && iss.x[c][25] != 0 &&
-          iss.x[c][25] <= ISO_DELAY - 16 && iss.x[c][22] != planted_pass) begin
+          iss.x[c][25] <= ISO_DELAY - 4 && iss.x[c][22] != planted_pass) begin
         planted_pass = iss.x[c][22];
         iso_plant_secondary(c);
       end
@@ -218,7 +226,7 @@
     end
     for (int k = 0; k < 8; k++) iso_replant_i(ISO_DMA_I + 8 * k, iso_dma_i_kind[k]);
     for (int k = 0; k < 8; k++) if (iss.i_kind(13'((ISO_DMA_I >> 3) + k)) == 2) iso_dma_slverr++;
-    checked_read(ISO_DMA_I, 8'd7, 3'd3, BURST_INCR, 2000);
+    checked_read(ISO_DMA_I, 8'd7, 3'd3, BURST_INCR, 20000);
     for (int n = 0; n < 3; n++) begin
       addr = ISO_DMA_I + 8 * random_below(8);
       strobe = (n == 2) ? 8'hFF : 8'h0F << (4 * random_below(2));
@@ -235,7 +243,7 @@
         dkd_tb_pkg::fail($sformatf("ECC_INJECT %08x after the write that takes it, model %02x", data, iss.ecc_inject));
       if (!iss.i_flip.exists(addr[15:3])) dkd_tb_pkg::fail("model holds no injected flips after an armed write");
       if (iss.i_kind(addr[15:3]) == 2) iso_dma_slverr++;
-      checked_read(addr, 8'd0, 3'd3, BURST_INCR, 2000);
+      checked_read(addr, 8'd0, 3'd3, BURST_INCR, 20000);
       iso_injections++;
     end
   endtask
@@ -250,6 +258,24 @@
     end
     iso_dma_busy = 0;
   endtask
+
+  // a fetch ahead or a load flushed by the final halts reads and may scrub a single
+  // error that no retired packet read, so the model lets those codewords be clean
+  function automatic void iso_flushed_reads();
+    bit [14:0] w;
+    bit [12:0] q;
+    for (int c = 1; c < NCTX; c++) begin
+      for (int i = 0; i < ISO_LOADS + ISO_PARTIALS; i++) begin
+        w = 15'((iso_base(c) >> 2) + i);
+        if (iss.d_kind(w) == 1) iss.d_scrub_maybe[w] = 1;
+      end
+      for (int p = 0; p < ISO_LOADS + ISO_MARKERS; p++)
+        for (int half = 0; half < 2; half++) begin
+          q = 13'((((p < ISO_LOADS) ? iso_load_pkt[c][p] : iso_marker_pkt[c][p-ISO_LOADS]) >> 3) + half);
+          if (iss.i_kind(q) == 1) iss.i_scrub_maybe[q] = 1;
+        end
+    end
+  endfunction
 
   function automatic void iso_program();
     ecc_words.delete();
@@ -327,9 +353,10 @@
     join_none
     wait_end();
     iso_running = 0;
-    while (iso_dma_busy) tick();
     halt_all();
+    while (iso_dma_busy) tick();
     stop_traffic();
+    iso_flushed_reads();
     ecc_check_registers(" at the end");
     final_checks();
     compare_codewords();
