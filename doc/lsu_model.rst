@@ -180,7 +180,7 @@ pipe_w2     2     2      0      0 / 2 / 1                271,938   95
 pipe_fwd    1     2      0      0 / 4 / 0                84,025    10
 progress    1     1      0      0 / 4 / 2                810,930   129
 dma_queue   1     2      0      0 / 2 / 3                314,291   34
-ecc_w1      1     2      1      1 / 2 / 1                1,812,295 182
+ecc_w1      1     2      1      1 / 2 / 0                153,359   23
 ecc_w2      2     2      1      0 / 2 / 0                51,607    22
 ecc_primary 1     2      1      2 / 1 / 1                700,729   69
 ecc_dma     1     2      1      0 / 2 / 2                425,362   44
@@ -188,16 +188,17 @@ ecc_dma     1     2      1      0 / 2 / 2                425,362   44
 
 Times are for one run with three verifier threads (``MODEL_THREADS``) on an
 eight-core machine shared with other jobs. The whole script, compiles and the
-D-cache models included, takes about twelve minutes. Every configuration
-passes. An operation budget is an upper bound, so ecc_w1 contains every run of
-pipe_w1 and adds one error.
+D-cache models included, takes about ten minutes. Every configuration passes.
+The budgets of pipe_w1 with one error (1 / 2 / 1) give 1,812,295 states and
+took between 182 and 276 s, too close to the limit, so ecc_w1 has no DMA
+operation and ecc_primary and ecc_dma bring DMA in.
 
 With one DMA operation a request goes from the port straight to R, and S is
 used only in progress, where a second request can be accepted while R is busy.
 A request is refused at the port only when S is full, which needs a third DMA
 operation, so dma_queue covers that case without the primary. ecc_primary has
 two primary stores, so that two read-modify-writes of the primary meet
-secondary and DMA writes. ecc_dma has two DMA writes of one lane to one word.
+secondary and DMA writes. ecc_dma allows two DMA writes of one lane to one word.
 
 Planted faults
 --------------

@@ -18,7 +18,7 @@ configs=(
   "pipe_fwd lsu_pipe NWORDS=1 S_OPS=4 P_OPS=0 DMA_OPS=0"
   "progress lsu_pipe NWORDS=1 VALUES=1 PROGRESS=true BOUND=12 S_OPS=4 P_OPS=0 DMA_OPS=2"
   "dma_queue lsu_pipe NWORDS=1 S_OPS=2 P_OPS=0 DMA_OPS=3"
-  "ecc_w1 lsu_pipe NWORDS=1 S_OPS=2 P_OPS=1 DMA_OPS=1 ERRORS=1"
+  "ecc_w1 lsu_pipe NWORDS=1 S_OPS=2 P_OPS=1 DMA_OPS=0 ERRORS=1"
   "ecc_w2 lsu_pipe NWORDS=2 S_OPS=2 P_OPS=0 DMA_OPS=0 ERRORS=1"
   "ecc_primary lsu_pipe NWORDS=1 S_OPS=1 P_OPS=2 DMA_OPS=1 ERRORS=1"
   "ecc_dma lsu_pipe NWORDS=1 S_OPS=2 P_OPS=0 DMA_OPS=2 ERRORS=1"
