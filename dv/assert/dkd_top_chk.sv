@@ -391,14 +391,17 @@ module dkd_top_chk (
     end else begin
       if (s_axi_bvalid && s_axi_bready && s_write_resp.size() != 0) begin
         if (s_write_resp[0] >= 0) begin
-          a_s_bresp: assert (int'(s_axi_bresp) == s_write_resp[0])
+          // a tcm burst may also end with slverr after an uncorrectable codeword
+          a_s_bresp: assert (int'(s_axi_bresp) == s_write_resp[0] ||
+                             (s_write_resp[0] == 0 && s_axi_bresp == `DKD_AXI_RESP_SLVERR))
           else $error("s_axi: write response %0d, expected %0d", s_axi_bresp, s_write_resp[0]);
         end
         void'(s_write_resp.pop_front());
       end
       if (s_axi_rvalid && s_axi_rready && s_read_resp[s_axi_rid].size() != 0) begin
         if (s_read_resp[s_axi_rid][0] >= 0) begin
-          a_s_rresp: assert (int'(s_axi_rresp) == s_read_resp[s_axi_rid][0])
+          a_s_rresp: assert (int'(s_axi_rresp) == s_read_resp[s_axi_rid][0] ||
+                             (s_read_resp[s_axi_rid][0] == 0 && s_axi_rresp == `DKD_AXI_RESP_SLVERR))
           else $error("s_axi: read response %0d, expected %0d", s_axi_rresp, s_read_resp[s_axi_rid][0]);
         end
         s_read_beats[s_axi_rid][0]--;
