@@ -589,6 +589,9 @@ package dkd_model_pkg;
     bit ecc_count_open[2];
     bit ecc_addr_seen[2][bit [31:0]];
     bit ecc_reported[2];
+    int touch_ctx = -1;
+    bit touched_d[bit [14:0]];
+    bit touched_i[bit [12:0]];
     bit ecc_double_since[2][bit [31:0]];
     longint ecc_walk_start[2];
     bit [38:0] d_flip[bit [14:0]];
@@ -1281,6 +1284,7 @@ package dkd_model_pkg;
       int kind = d_kind(w);
       bit recent = d_cleared_at.exists(w) && d_cleared_at[w] >= now - DRAIN_WINDOW && d_cleared_kind[w] != 0;
       foreach (sb[c][i]) if (sb[c][i].shared && sb[c][i].addr[31:2] == addr[31:2]) own |= sb[c][i].strb;
+      if (c == touch_ctx) touched_d[w] = 1;
       d_read(w, own == 0 && !recent);
       if (recent && ecc_on[0]) ecc_report(0, d_addr(w), d_cleared_kind[w], 0);
       if (!ecc_on[0] || (own & mask) == mask) return 0;
@@ -1347,6 +1351,10 @@ package dkd_model_pkg;
       // fetch
       if (!fetch_ok(p)) return trap_entry(c, r, EXC_INSN_FAULT, p);
       if (p < ITCM_BASE + ITCM_SIZE) begin
+        if (c == touch_ctx) begin
+          touched_i[p[15:3]] = 1;
+          touched_i[p[15:3]+1] = 1;
+        end
         i_read(p[15:3], 1);
         i_read(p[15:3] + 1, 1);
         if (ecc_on[1] && (i_kind(p[15:3]) == 2 || i_kind(p[15:3] + 1) == 2)) begin
@@ -1975,6 +1983,7 @@ package dkd_model_pkg;
       bit shared;
       dev_store_t d;
       strb = (size == 0) ? 4'b0001 << addr[1:0] : (size == 1) ? 4'b0011 << addr[1:0] : 4'b1111;
+      if (c == touch_ctx && region_of(addr) == REGION_DTCM) touched_d[addr[16:2]] = 1;
       lanes = data << (8 * addr[1:0]);
       shared = region_of(addr) == REGION_DTCM || (region_of(addr) == REGION_CACHE && !cache_line_err(addr));
       if (!drain_on_commit) sb[c].push_back('{pc_of, addr, strb, lanes, shared});
@@ -2972,6 +2981,9 @@ package dkd_model_pkg;
           ecc_must &= ~data[3:0];
           ecc_may &= ~data[3:0];
           for (int t = 0; t < 2; t++) if (data[2*t+1]) ecc_double_since[t].delete();
+          // a word read before the clear may be scrubbed before its next read
+          foreach (d_flip[w]) if (d_kind(w) == 1 && data[0]) d_scrub_maybe[w] = 1;
+          foreach (i_flip[q]) if (i_kind(q) == 1 && data[2]) i_scrub_maybe[q] = 1;
           ecc_refresh();
         end
         16'h0210, 16'h0214: begin

@@ -117,7 +117,7 @@
     bit [38:0] expected = ecc_d_encode(iss.dtcm[addr[16:2]]);
     if (iss.d_flip.exists(addr[16:2])) expected ^= iss.d_flip[addr[16:2]];
     // a scrub that may have happened is settled by what the ram holds
-    if (iss.d_scrub_maybe.exists(addr[16:2]) && stored == ecc_d_encode(iss.dtcm[addr[16:2]])) begin
+    if (iss.d_kind(addr[16:2]) == 1 && stored == ecc_d_encode(iss.dtcm[addr[16:2]])) begin
       iss.plant_dtcm(addr, iss.d_flip[addr[16:2]]);
       expected = stored;
     end
@@ -132,7 +132,7 @@
     bit [73:0] stored = itcm_pair_read(addr);
     bit [73:0] expected = ecc_i_encode(iss.itcm[{addr[15:3], 1'b0}], iss.itcm[{addr[15:3], 1'b1}]);
     if (iss.i_flip.exists(addr[15:3])) expected ^= iss.i_flip[addr[15:3]];
-    if (iss.i_scrub_maybe.exists(addr[15:3]) &&
+    if (iss.i_kind(addr[15:3]) == 1 &&
         stored == ecc_i_encode(iss.itcm[{addr[15:3], 1'b0}], iss.itcm[{addr[15:3], 1'b1}])) begin
       iss.plant_itcm(addr, iss.i_flip[addr[15:3]]);
       expected = stored;
@@ -159,7 +159,8 @@
 
   // every d-tcm word that the model knows whole, and every i-tcm pair it has
   // loaded, holds the valid codeword of the model's data with the planted flips.
-  // A corrected word that a scrub may have written back may also be clean
+  // A correctable word may also be clean, because a flushed load or a fetch
+  // ahead of the path may have read it and loaded the scrub
   int ecc_codewords_compared;
 
   task automatic compare_codewords();
@@ -174,7 +175,7 @@
       expected = ecc_d_encode(iss.dtcm[w]);
       ecc_codewords_compared++;
       if (stored == expected) begin
-        if (iss.d_flip.exists(15'(w)) && !iss.d_scrub_maybe.exists(15'(w)))
+        if (iss.d_flip.exists(15'(w)) && iss.d_kind(15'(w)) != 1)
           dkd_tb_pkg::fail($sformatf("d-tcm %08x: codeword %010x is clean, the model holds flips %010x",
                                      DTCM_BASE + 4 * w, stored, iss.d_flip[15'(w)]));
       end else if (!iss.d_flip.exists(15'(w)) || stored != (expected ^ iss.d_flip[15'(w)]))
@@ -187,7 +188,7 @@
       pair_expected = ecc_i_encode(iss.itcm[2*q], iss.itcm[2*q+1]);
       ecc_codewords_compared++;
       if (pair == pair_expected) begin
-        if (iss.i_flip.exists(13'(q)) && !iss.i_scrub_maybe.exists(13'(q)))
+        if (iss.i_flip.exists(13'(q)) && iss.i_kind(13'(q)) != 1)
           dkd_tb_pkg::fail($sformatf("i-tcm pair %08x: codeword %019x is clean, the model holds flips %019x", 8 * q,
                                      pair, iss.i_flip[13'(q)]));
       end else if (!iss.i_flip.exists(13'(q)) || pair != (pair_expected ^ iss.i_flip[13'(q)]))
@@ -244,3 +245,73 @@
       end
     end else ecc_must_since = '{-1, -1};
   end
+
+  // errors for the isolation runs: in image words of the d-tcm and lane pairs that
+  // the primary never touched alone, kept clear of its fetch-ahead, and in the dma
+  // traffic's windows, single and double in turn
+  localparam int ECC_ISO_NEAR = 16;
+
+  function automatic bit ecc_near_primary_fetch(int q);
+    for (int d = -ECC_ISO_NEAR; d <= ECC_ISO_NEAR; d++)
+      if (q + d >= 0 && iss.touched_i.exists(13'(q + d))) return 1;
+    return 0;
+  endfunction
+
+  task automatic ecc_plant_isolation();
+    int planted_d = 0;
+    int planted_i = 0;
+    int planted_dma = 0;
+    int skip = 0;
+    for (int w = 0; w < DTCM_WORDS && planted_d < 24; w++) begin
+      if (iss.dtcm_valid[w] != 4'hF || iss.touched_d.exists(15'(w))) continue;
+      if (skip++ % 7 != 0) continue;
+      plant_dtcm_error(DTCM_BASE + 4 * w, planted_d[0], (5 * planted_d) % 39);
+      planted_d++;
+    end
+    skip = 0;
+    for (int q = 0; q < ITCM_WORDS / 2 && planted_i < 16; q++) begin
+      if (!iss.itcm_loaded[2*q] || !iss.itcm_loaded[2*q+1] || ecc_near_primary_fetch(q)) continue;
+      if (skip++ % 5 != 0) continue;
+      plant_itcm_error(32'(8 * q), planted_i[0], (7 * planted_i) % 74);
+      planted_i++;
+    end
+    for (int n = 0; n < 16; n++) begin
+      plant_dtcm_error(write_lo + 32'h400 * n + 4 * n, n[0], (3 * n) % 39);
+      plant_itcm_error(itcm_write_lo + 32'h100 * n, n[0], (11 * n) % 74);
+      planted_dma += 2;
+    end
+    $display("ecc: errors planted in %0d image words of the d-tcm, %0d lane pairs of code or data and %0d words and pairs of the dma windows, none touched by the primary alone",
+             planted_d, planted_i, planted_dma);
+    if (planted_d == 0 || planted_i == 0) dkd_tb_pkg::fail("ecc: no word of the secondaries to plant an error in");
+  endtask
+
+  // random errors in the words of an image: single or double in d-tcm words, single
+  // in i-tcm pairs, because a double error in a trap handler would trap for ever
+  int ecc_random_count = 0;
+
+  task automatic ecc_plant_random(int count);
+    int d_words[$];
+    int i_pairs[$];
+    int pick;
+    for (int w = 0; w < DTCM_WORDS; w++) if (iss.dtcm_valid[w] == 4'hF) d_words.push_back(w);
+    for (int q = 0; q < ITCM_WORDS / 2; q++) if (iss.itcm_loaded[2*q] && iss.itcm_loaded[2*q+1]) i_pairs.push_back(q);
+    for (int n = 0; n < count; n++) begin
+      if (random_below(2) == 0 && d_words.size() != 0) begin
+        pick = int'(random_below(d_words.size()));
+        plant_dtcm_error(DTCM_BASE + 4 * d_words[pick], random_below(2) == 0, int'(random_below(38)));
+        d_words.delete(pick);
+      end else if (i_pairs.size() != 0) begin
+        pick = int'(random_below(i_pairs.size()));
+        plant_itcm_error(32'(8 * i_pairs[pick]), 0, int'(random_below(74)));
+        i_pairs.delete(pick);
+      end
+    end
+  endtask
+
+  task automatic ecc_report_random();
+    $display("ecc: %0d errors planted at random, %0d reports, %0d faults and %0d dropped stores in the model",
+             ecc_random_count, iss.ecc_reports, iss.ecc_faults, iss.ecc_drops);
+    ecc_check_registers(" at the end");
+    compare_codewords();
+    if (iss.ecc_reports == 0) dkd_tb_pkg::fail("ecc: no planted error was read");
+  endtask

@@ -1043,6 +1043,7 @@ module tb_top;
     reset_halted(8);
     reset_register_checks();
     load_image(image_path);
+    if (ecc_random_count > 0) ecc_plant_random(ecc_random_count);
     dkd_tb_pkg::checking = 1;
     if (traffic_on) start_traffic();
     start_context(0, boot_addr);
@@ -1056,6 +1057,7 @@ module tb_top;
     halt_all();
     stop_traffic();
     final_checks();
+    if (ecc_random_count > 0) ecc_report_random();
     if (latency_ctx >= 0) report_latency();
     if (progress_on) report_progress();
     if (sched_latency_count > 0) report_sched_latency();
@@ -1073,6 +1075,7 @@ module tb_top;
     reset_halted(8);
     load_image(image_path);
     dkd_tb_pkg::checking = 1;
+    iss.touch_ctx = 0;
     start_context(0, boot_addr);
     dkd_tb_pkg::record_base = dkd_tb_pkg::cycle;
     dkd_tb_pkg::record_on = 1;
@@ -1093,6 +1096,8 @@ module tb_top;
     reset_halted(8);
     u_mem.configure(dkd_tb_pkg::seed + 17, 50, 60, 1, 32, 12);
     load_image(image_path);
+    iss.touch_ctx = -1;
+    if ($test$plusargs("ecc_errors")) ecc_plant_isolation();
     dkd_tb_pkg::checking = 1;
     start_traffic();
     repeat (50) tick();
@@ -1131,6 +1136,11 @@ module tb_top;
       if ($test$plusargs("debug_traffic") && debug_steps == 0) dkd_tb_pkg::fail("timing isolation: no debug step");
       if ($test$plusargs("mpu_faults") && iss.mpu_faults[1] + iss.mpu_faults[2] + iss.mpu_faults[3] == 0)
         dkd_tb_pkg::fail("timing isolation: no mpu fault on a secondary");
+    end
+    if ($test$plusargs("ecc_errors")) begin
+      $display("timing isolation: %0d error reports, %0d faults and %0d dropped stores in the model with errors planted",
+               iss.ecc_reports, iss.ecc_faults, iss.ecc_drops);
+      if (iss.ecc_reports == 0) dkd_tb_pkg::fail("timing isolation: no planted error was read");
     end
     if (start_ctx.sum() with (int'(item)) == 0) dkd_tb_pkg::fail("timing isolation: no secondary started");
     if (compared == 0) dkd_tb_pkg::fail("timing isolation: no primary packet retired");
@@ -1890,6 +1900,7 @@ module tb_top;
     if ($test$plusargs("dma_no_wrap")) traffic_wrap = 0;
     if ($test$plusargs("progress")) progress_on = 1;
     if ($test$plusargs("ecc_no_preload")) ecc_preload = 0;
+    if ($value$plusargs("ecc_random=%d", value)) ecc_random_count = value;
     if ($value$plusargs("latency_ctx=%d", value)) begin
       latency_ctx = value;
       dkd_tb_pkg::entry_ctx = value;
