@@ -1809,6 +1809,7 @@ module tb_top;
   `include "tb_ecc_dtcm.svh"
   `include "tb_ecc_itcm.svh"
   `include "tb_ecc_ctrl.svh"
+  `include "tb_ecc_split.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1874,6 +1875,7 @@ module tb_top;
   `TB_TEST_FAMILY(ecc_dtcm_, test_ecc_dtcm)
   `TB_TEST(ecc_itcm_readers)
   `TB_TEST_FAMILY(ecc_ctrl_, test_ecc_ctrl)
+  `TB_TEST(ecc_split_step)
 
   initial begin
     string text;
