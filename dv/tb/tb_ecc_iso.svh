@@ -11,6 +11,7 @@
   localparam int ISO_LOADS = 8;
   localparam int ISO_PARTIALS = 4;
   localparam int ISO_MARKERS = 4;
+  localparam string ISO_MODES[4] = '{"dtcm_single", "dtcm_double", "itcm", "mixed"};
 
   // what the secondaries' programs and the dma use, by context
   bit [31:0] iso_code[NCTX];
@@ -277,6 +278,15 @@
     end
   endfunction
 
+  // negative control: an error in the primary's own load word or fetched pair, after
+  // which the run must fail with the primary late
+  function automatic void iso_primary_error();
+    int target;
+    if (!$value$plusargs("iso_primary_error=%d", target)) return;
+    if (target == 0) plant_dtcm_error(ISO_DATA, 0, 3);
+    else plant_itcm_error(ISO_PRIMARY + 16, 0, 40);
+  endfunction
+
   function automatic void iso_program();
     ecc_words.delete();
     ecc_handler();
@@ -294,7 +304,7 @@
   endfunction
 
   task automatic test_ecc_iso();
-    string mode = dkd_tb_pkg::test_name.substr(8, dkd_tb_pkg::test_name.len() - 1);
+    string mode = "";
     longint alone_cycles[$];
     bit [31:0] alone_pcs[$];
     longint delta;
@@ -303,8 +313,8 @@
     int compared;
     string first = "";
 
-    if (mode != "dtcm_single" && mode != "dtcm_double" && mode != "itcm" && mode != "mixed")
-      dkd_tb_pkg::fail({"no isolation test with errors named ", dkd_tb_pkg::test_name});
+    foreach (ISO_MODES[m]) if (name_starts(dkd_tb_pkg::test_name, {"ecc_iso_", ISO_MODES[m]})) mode = ISO_MODES[m];
+    if (mode == "") dkd_tb_pkg::fail({"no isolation test with errors named ", dkd_tb_pkg::test_name});
     iso_plan(mode);
     boot_addr = ISO_PRIMARY;
 
@@ -336,6 +346,7 @@
     iso_program();
     load_words(ecc_words);
     for (int c = 1; c < NCTX; c++) iso_plant_secondary(c);
+    iso_primary_error();
     dkd_tb_pkg::checking = 1;
     iso_running = 1;
     fork
