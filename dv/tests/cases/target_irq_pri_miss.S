@@ -2,7 +2,9 @@
 
   test_begin
 
-.equ FIR_ITERATIONS, 2000
+# long enough for 24 interrupts even when each waits the testbench's 2000
+# cycles for five read ids, whatever cycle the program starts in
+.equ FIR_ITERATIONS, 3100
 .equ CFG_EDGE5_CTX0, 1 | DKD_INTC_EDGE | DKD_INTC_EN
 
 # the testbench starts contexts 1, 2 and 3 at 0x100, 0x200 and 0x300 and

@@ -9,7 +9,12 @@ fir_main:
   pkt "lui a2, 0x50006", "lui a3, 0x70008", "accclr acc2"
   pkt "lui a4, 0x9000A", "lui a5, 0xB000C", "accclr acc3"
   pkt "lui a6, 0xD000E", "lui a7, 0xF0010"
+.if FIR_ITERATIONS > 2047
+  li32 s2, FIR_ITERATIONS
+  pkt "addi s4, x0, 0"
+.else
   pkt "addi s2, x0, FIR_ITERATIONS", "addi s4, x0, 0"
+.endif
   pkt "addi s5, x0, 0", "addi s8, x0, 0"
   pkt "addi s9, x0, 0", "addi s6, x0, 0"
   pkt "addi s7, x0, 0"
