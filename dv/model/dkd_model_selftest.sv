@@ -744,8 +744,8 @@ module dkd_model_selftest;
     set(8, 32'h0004_0000);
     void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
     expect32("system register ID", get(10), 32'h444B_0100);
-    void'(exec(NOP, NOP, NOP, lw(10, 8, 32'h200)));
-    expect_trap("unmapped system register", EXC_LOAD_FAULT, 32'h0004_0200);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 32'h300)));
+    expect_trap("unmapped system register", EXC_LOAD_FAULT, 32'h0004_0300);
 
     // privilege, ecall and mret, with one region that lets u mode reach everything
     open_user();
