@@ -281,6 +281,9 @@ module tb_fetch;
     bit [63:0] unused;
     bit err;
     bit [31:0] pairs[$];
+    // every pair starts as a valid nop pair, so that random ram contents after reset give no
+    // reports outside the planted errors
+    for (int pair = 0; pair < 8192; pair++) pair_set(32'(8 * pair), model_words({Nop, Nop}));
     foreach (image[addr]) if (pairs.size() == 0 || pairs[$] != {addr[31:3], 3'd0}) pairs.push_back({addr[31:3], 3'd0});
     foreach (pairs[n]) begin
       dma_pair(1, pairs[n], {image_word(pairs[n] + 4), image_word(pairs[n])}, 8'hFF, unused, err);
