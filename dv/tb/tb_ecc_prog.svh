@@ -99,11 +99,35 @@
     for (int c = 1; c < NCTX; c++) if (secondary_pc[c] != 0) start_context(c, secondary_pc[c]);
   endtask
 
+  // the error registers after reset, written and read back. The common reset
+  // sequence leaves them out so that the timing of the other tests stays as it was
+  task automatic ecc_reset_registers();
+    apb_expect(16'h0200, 32'hFFFF_FFFF, 32'h3);
+    for (int i = 1; i < 8; i++) apb_expect(16'h0200 + 16'(4 * i), 32'hFFFF_FFFF, 32'h0);
+    apb_write(16'h0208, 32'h1);
+    apb_write(16'h020C, 32'h1);
+    apb_write(16'h0200, 32'h0);
+    apb_expect(16'h0200, 32'hFFFF_FFFF, 32'h0);
+    apb_write(16'h0200, 32'h3);
+    apb_write(16'h0210, 32'h0000_1234, 4'h3);
+    apb_write(16'h0214, 32'h0000_BEEF, 4'h2);
+    apb_expect(16'h0210, 32'hFFFF_FFFF, 32'h0000_1234);
+    apb_expect(16'h0214, 32'hFFFF_FFFF, 32'h0000_BE00);
+    apb_write(16'h0210, 32'h0);
+    apb_write(16'h0214, 32'h0);
+    apb_write(16'h0218, 32'h0000_0033);
+    apb_expect(16'h0218, 32'hFFFF_FFFF, 32'h0000_0033);
+    apb_write(16'h0218, 32'h0);
+    apb_write(16'h0204, 32'hF);
+    ecc_check_registers(" after reset");
+  endtask
+
   task automatic ecc_program_reset();
     ecc_words.delete();
     boot_addr = 32'h100;
     reset_halted(8);
     reset_register_checks();
+    ecc_reset_registers();
   endtask
 
   // a dma write of one beat with the response the model expects

@@ -535,15 +535,12 @@ module tb_top;
     apb_expect(16'h1000, 32'hFFFF_FFFF, 32'h0);
     apb_expect(16'h10FC, 32'hFFFF_FFFF, 32'h0);
     apb_expect(16'h1110, 32'hFFFF_FFFF, 32'h0);
-    apb_expect(16'h0200, 32'hFFFF_FFFF, 32'h3);
-    for (int i = 1; i < 8; i++) apb_expect(16'h0200 + 16'(4 * i), 32'hFFFF_FFFF, 32'h0);
     apb_expect(SYS_DBG + 16'h0004, 32'h0000_0071, boot_run ? 32'h10 : 32'h41);
     if (!boot_run) apb_expect(SYS_DBG + 16'h000C, 32'h0000_0003, 32'h2);
 
     // errors and strobes
     apb_write(16'h0000, 32'h1234_5678);
     apb_write(16'h0220, 32'h1);
-    apb_write(16'h0208, 32'h1);
     apb_expect(16'h0000, 32'hFFFF_FFFF, 32'h444B_0100);
     apb_write(16'h1004, 32'h0000_033F, 4'h1);
     apb_expect(16'h1004, 32'hFFFF_FFFF, 32'h0000_003F);
@@ -604,22 +601,6 @@ module tb_top;
     apb_read(16'h0108, second);
     if (second != first) dkd_tb_pkg::fail($sformatf("cycle counter ran while disabled: %08x then %08x", first, second));
     apb_write(16'h0100, 32'h1);
-
-    // error checking registers: enables, count with strobes, injection arm bits
-    apb_write(16'h0200, 32'h0);
-    apb_expect(16'h0200, 32'hFFFF_FFFF, 32'h0);
-    apb_write(16'h0200, 32'h3);
-    apb_write(16'h0210, 32'h0000_1234, 4'h3);
-    apb_write(16'h0214, 32'h0000_BEEF, 4'h2);
-    apb_expect(16'h0210, 32'hFFFF_FFFF, 32'h0000_1234);
-    apb_expect(16'h0214, 32'hFFFF_FFFF, 32'h0000_BE00);
-    apb_write(16'h0210, 32'h0);
-    apb_write(16'h0214, 32'h0);
-    apb_write(16'h0218, 32'h0000_0033);
-    apb_expect(16'h0218, 32'hFFFF_FFFF, 32'h0000_0033);
-    apb_write(16'h0218, 32'h0);
-    apb_write(16'h0204, 32'hF);
-    ecc_check_registers(" after reset");
 
     // primary select and the context states of free contexts
     apb_write(16'h0004, 32'h2);
