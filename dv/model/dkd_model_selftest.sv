@@ -744,8 +744,41 @@ module dkd_model_selftest;
     set(8, 32'h0004_0000);
     void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
     expect32("system register ID", get(10), 32'h444B_0100);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 32'h220)));
+    expect_trap("unmapped system register", EXC_LOAD_FAULT, 32'h0004_0220);
     void'(exec(NOP, NOP, NOP, lw(10, 8, 32'h200)));
-    expect_trap("unmapped system register", EXC_LOAD_FAULT, 32'h0004_0200);
+    expect32("ECC_CTRL after reset", get(10), 32'h3);
+
+    // codes: the first columns of the rule, every single error correctable, every double not
+    ecc_build_columns();
+    expect32("first (39,32) columns", {4'd0, ecc_d_columns[0], ecc_d_columns[1], ecc_d_columns[2], ecc_d_columns[3]},
+             {4'd0, 7'd7, 7'd11, 7'd13, 7'd14});
+    expect32("first weight-5 (74,66) column", {24'd0, ecc_i_columns[56]}, 32'h1F);
+    begin
+      bit [38:0] word = ecc_d_encode(32'hDEAD_BEEF);
+      bit [73:0] pair = ecc_i_encode(32'h0123_4567, NOP);
+      int wrong = 0;
+      if (ecc_d_kind(word) != 0 || ecc_i_kind(pair) != 0) wrong++;
+      for (int i = 0; i < 39; i++)
+        for (int j = i; j < 39; j++)
+          if (ecc_d_kind(word ^ (39'd1 << i) ^ ((i == j) ? 39'd0 : 39'd1 << j)) != ((i == j) ? 1 : 2)) wrong++;
+      for (int i = 0; i < 74; i++)
+        for (int j = i; j < 74; j++)
+          if (ecc_i_kind(pair ^ (74'd1 << i) ^ ((i == j) ? 74'd0 : 74'd1 << j)) != ((i == j) ? 1 : 2)) wrong++;
+      expect32("codeword classes of single and double errors", wrong, 0);
+    end
+
+    // a d-tcm load over a double error faults, over a single one it gets the data
+    iss.write_word(32'h0002_0100, 32'h1234_5678);
+    iss.write_word(32'h0002_0104, 32'h9ABC_DEF0);
+    iss.plant_dtcm(32'h0002_0100, 39'h3);
+    iss.plant_dtcm(32'h0002_0104, 39'h1 << 35);
+    set(8, 32'h0002_0100);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 4)));
+    expect32("load over a single error", get(10), 32'h9ABC_DEF0);
+    void'(exec(NOP, NOP, NOP, lw(10, 8, 0)));
+    expect_trap("load over a double error", EXC_LOAD_FAULT, 32'h0002_0100);
+    iss.ecc_forget();
 
     // privilege, ecall and mret, with one region that lets u mode reach everything
     open_user();
