@@ -167,14 +167,14 @@ was fixed before the RTL changed.
      - Code and data are loaded by DMA and context 0 is resumed. Its first byte store to a stack word that nothing has written merges into random check bits, the drain finds the word uncorrectable and drops the store with a bus-error report, and a later byte load of the word faults in a correct program.
      - serious (false errors, lost stores)
      - A DMA load alone no longer counts as initialization. Every word is written whole before it is read or partly written, by the walk, a full-word DMA or debug write, SW or SC.W in the D-TCM, or a 64-bit beat with every strobe set in the I-TCM. Check bits are written also while checking is off.
-     - ``ecc_e1_uninit``
+     - ``ecc_dtcm_init``, and the narrow writes into words and pairs never written in ``unit/dtcm`` and ``unit/fetch``
    * - E2
      - A load in the packet after a store to the same word takes every byte from the store buffer, but the bank word it read as well holds an error. The load waits and completes with the old corrected word, or faults on a double error that the pending store is about to overwrite.
      - data corruption
      - A load whose bytes all come from its store buffer takes them and neither waits nor faults. The error is recorded, and scrubbed when it is correctable.
-     - ``ecc_e2_forward``
+     - ``ecc_dtcm_forward``, ``unit/lsu``
    * - E3
      - Correction and merging add a cycle, so a read-modify-write reads at t and writes at t+2 with the bank free in between. A second partial write of the same word that reads at t+1 writes over the first one's bytes: two byte stores of one store buffer, two narrow DMA beats into one D-TCM word or I-TCM lane pair, a debug write next to a DMA write. The check bits match, so nothing reports the loss.
      - data corruption
      - A partial write reads only after the earlier write of its requester has written, and restarts from its read when any write other than a scrub reaches its word between its read and its write. The primary's drain keeps its bank in its merge cycle, so it is never restarted. A scrub is cancelled by any other write to its word, also one in the cycle its read is decoded, and clears no reservation.
-     - ``ecc_e3_rmw_order``, ``unit/dtcm``, ``make model`` (``ecc_w1``, ``ecc_w2``, ``ecc_primary``, ``ecc_dma``, and the planted faults of ``model/run.sh mutants``)
+     - ``ecc_dtcm_rmw`` (byte stores to one word, a byte-wide DMA burst into one word, a debug write meeting DMA), ``ecc_itcm_readers`` (a byte-wide burst into one lane pair), ``unit/dtcm``, ``unit/fetch``, ``make model`` (``ecc_w1``, ``ecc_w2``, ``ecc_primary``, ``ecc_dma``, and the planted faults of ``model/run.sh mutants``)

@@ -326,10 +326,10 @@ Counterexamples
      - The merge cycle let writers ranked below the primary restart it, so a
        secondary or DMA stream could delay the primary. The primary's drain
        keeps its bank in its merge cycle.
-     - ``ecc_e3_rmw_order``: the primary's ``sb`` and a secondary's ``sw``, or
-       a full-word AXI write, to one word in consecutive cycles. The word holds
-       the bytes of both in drain order, and the primary retires in the same
-       cycles as when it runs alone.
+     - The primary's ``sb`` and a secondary's ``sw``, or a full-word AXI
+       write, to one word in consecutive cycles. The word holds the bytes of
+       both in drain order, and the primary retires in the same cycles as when
+       it runs alone. This case is not yet a top-level test.
 
 The planted faults give these directed cases, each checked against the
 reference model:
@@ -365,3 +365,6 @@ reference model:
      - A secondary's LR.W of a word, then a single error planted in the word,
        a primary ``lw`` of it (corrected, scrub loaded) and the scrub's write.
        The secondary's SC.W succeeds.
+
+The first of these cases runs as the top-level test ``ecc_dtcm_rmw``. The
+others are not yet top-level tests.

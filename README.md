@@ -12,6 +12,11 @@ every block of `make pnr` but the RD stage passes its layout at 400 MHz. The
 RD stage's layout is a listed miss of the layout flow, with no effect on the
 logic (see Known issues).
 
+Since release 1.0 both TCMs carry SECDED error checking. It runs at the top
+level against the reference model and the full top meets 400 MHz after
+synthesis, but the blocks it changed have not been laid out again, so the
+layout figures below are those of release 1.0 (see Known issues).
+
 ```
               boot_addr, boot_run, irq_src[63:0]
                            |
@@ -63,6 +68,18 @@ logic (see Known issues).
   load-to-use, four MSHRs so that a miss stalls only its own context, a
   four-entry eviction buffer, cache maintenance by address and whole cache,
   and LR/SC on cacheable lines.
+- SECDED error checking on both TCMs: a Hsiao (39,32) code on every D-TCM
+  word and a Hsiao (74,66) code on every I-TCM lane pair. Single errors are
+  corrected for every reader (a load waits at WB and completes with the
+  corrected word, a fetch delivers the corrected packet two cycles late) and
+  written back by one scrub register per TCM at the DMA's rank. Double errors
+  give a load or instruction access fault, a dropped partial store reported as
+  a bus error, SLVERR on the AXI slave or `pslverr` on debug. System registers
+  enable checking, hold sticky status, the last error address and a corrected
+  count per TCM, inject one or two bit flips into the next write, and start a
+  2048-cycle walk that initializes a TCM. The outputs `ecc_corrected` and
+  `ecc_uncorrected` follow the status bits. The I-TCM's DMA port carries a
+  64-bit lane pair, so a whole AXI beat writes a codeword in one access.
 - Shared radix-4 divider that parks a secondary divide when the primary needs
   it.
 - Precise traps at packet granularity, vectored interrupts from a 64-source
@@ -131,7 +148,7 @@ The mutant stage runs one row per core, the top-level rows first.
 | Target | Work |
 | --- | --- |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test, against `dv/coverage_waivers.txt` and `dv/cover_points.txt` |
-| `make formal` | SymbiYosys proofs of the merge unit, the aging arbiter, the scheduler, the D-cache MSHRs and eviction buffer, the AXI master and the store buffer, one make target per `.sby` file |
+| `make formal` | SymbiYosys proofs of the merge unit, the aging arbiter, the scheduler, the D-cache MSHRs and eviction buffer, the AXI master, the store buffer and the two TCM codecs, one make target per `.sby` file |
 | `make model` | Murphi models of the D-TCM load/store pipeline and of the D-cache messages and port (apt package rumur) |
 | `make mutants` | every row of `dv/mutants.rst`, each on a copy of the RTL |
 | `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
@@ -153,16 +170,17 @@ compared with `qemu-riscv32`, the nearest packaged RISC-V simulator.
 
 ## Results
 
-Figures from the runs of this release. Each names the make target that
+Figures from the runs of release 1.0 and, where a row says so, of the error
+checking added since. Each names the make target that
 measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 206 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 228 passed, 0 failed, none listed as known, on the RTL with error checking (run on the coverage builds) | `make COVERAGE=1 test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 60,431 cells after flattening, every RTL file unchanged by `verible-verilog-format` | `make lint elab` |
-| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 100% of line points (977 of 977), 100% of branch points (1510 of 1510), seven waivers | `make COVERAGE=1 coverage` |
-| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 14 of 14 hit, the six marked top (`c_watch_halt`, `c_step`, `c_exit_joiner_queue_full`, `c_queue_full_create_zero`, `c_lr_drain_meet`, `c_wb_err_wait`) also in top-level tests | `make COVERAGE=1 coverage` |
+| Lint and elaboration | clean | clean, 63,446 cells after flattening, every RTL file unchanged by `verible-verilog-format` (RTL with error checking) | `make lint elab` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 100% of line points (1048 of 1048), 99.9% of branch points (1682 of 1684), eleven waivers (RTL with error checking) | `make COVERAGE=1 coverage` |
+| Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 34 of 34 hit, the ten marked top (`c_watch_halt`, `c_step`, `c_exit_joiner_queue_full`, `c_queue_full_create_zero`, `c_lr_drain_meet`, `c_wb_err_wait`, `c_wb_retry`, `c_retry_corrected`, `c_retry_uncorrectable`, `c_drain_dropped`) also in top-level tests | `make COVERAGE=1 coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
 | AXI read IDs outstanding at once while an interrupt latency is measured | at least 5 | 5 to 6, at least 5 during 18 of 24 interrupts on a secondary and 12 of 24 on the primary | `make test` (`target_irq_sec_miss`, `target_irq_pri_miss`) |
@@ -175,6 +193,8 @@ measured it. The targets are the customer's requirements.
 | Primary retire cycles that differ with secondaries, DMA and backpressure | 0 | 0 of about 3,000 packets, also with the secondaries missing in the I-cache | `make test` (`isolation`, `isolation_2`, `isolation_3`, `isolation_icache`) |
 | All eight AXI read IDs outstanding at once under backpressure, and primary retire cycles that differ from its run alone | 8, and 0 | 8, in 26 cycles, 0 of 2,015 packets, with the primary's device reads answered at a fixed latency | `make test` (`isolation_reads`) |
 | The same with the secondaries creating, joining and exiting threads | 0 | 0 of about 2,950 packets | `make test` (`isolation_thr_1`, `isolation_thr_2`) |
+| The same with single and double TCM errors planted in the secondaries' and the DMA's words and code, injected over APB, corrected, scrubbed, faulted and dropped while the primary runs (error checking) | 0 | 0 of 2,912 to 3,176 packets in each `isolation_ecc` test and 0 of 16,003 in each `ecc_iso` test | `make test` (`isolation_ecc`, `isolation_ecc_2`, `isolation_ecc_debug`, `ecc_iso_dtcm_single`, `ecc_iso_dtcm_double`, `ecc_iso_itcm`, `ecc_iso_mixed`) |
+| TCM error checking against the reference model: every reader with single and double errors, review cases E1 to E3, scrub, walk, injection, checking off, reset in a walk, a split packet and a debug step | all pass | pass | `make test` (`ecc_dtcm_readers`, `ecc_dtcm_forward`, `ecc_dtcm_rmw`, `ecc_dtcm_init`, `ecc_itcm_readers`, `ecc_ctrl_*`, `ecc_split_step`, `ecc_random_*`) |
 | The same with a secondary halted, stepped or interrupted while its packet waits for slot 3 | 0 | 0 of 21,054 packets in each test | `make test` (`split_hold_halt`, `split_hold_irq`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
 | Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 39 killed and 1 waived of 40 rows on the final RTL | `make COVERAGE=1 mutants-ci` |
@@ -185,13 +205,13 @@ measured it. The targets are the customer's requirements.
 | D-cache: one MSHR per line and per set, one write-back of a line in flight, refill beats into the way and set their MSHR reserved | proved, a bounded proof with its depth | holds to depth 16, two sets and eight tags, whole-cache walks left out | `make formal` |
 | AXI master: a line read ID reused only after its last beat, R beats and B responses to the owner of their ID, a primary device read passed on AR by at most one read already taken and by no later secondary read | proved, a bounded proof with its depth | holds to depth 12 | `make formal` |
 | Store buffer: drain in program order, forwarding from the youngest match, no committed entry lost on a kill | proved | proved unbounded, one context's buffer of four entries | `make formal` |
-| D-TCM load/store rules, five configurations | no violation or deadlock | pass, 70k to 503k states each | `make model` |
+| D-TCM load/store rules with the read-modify-write merge cycle and the scrub, nine configurations | no violation or deadlock | pass, 51,607 to 810,930 states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
-| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 639,401 cells and 36 macros, 64.3 ps (WC), 1288.9 ps (BC) | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer) | `make pnr-B` |
-| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: 25 of 26 blocks pass, and `dkd_pipe_rd` (the RD stage as its own logic, 11,838 ports) has no routed result, its last two runs stopped for memory in detailed routing at 24.3 and 24.4 GB; see `syn/README.rst` | `make pnr` |
-| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 8): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match | `make gates-run` |
+| Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) on the release 1.0 RTL | `make synth-B` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 662,578 cells and 36 macros, 77.5 ps (WC), 1302.1 ps (BC), RTL with error checking | `make synth` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer) on the release 1.0 RTL | `make pnr-B` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: 25 of 26 blocks pass, and `dkd_pipe_rd` (the RD stage as its own logic, 11,838 ports) has no routed result, its last two runs stopped for memory in detailed routing at 24.3 and 24.4 GB, on the release 1.0 RTL (see `syn/README.rst`) | `make pnr` |
+| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 8): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match on the release 1.0 RTL | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
 and progress figures come from a checker bound to the merge unit
@@ -209,6 +229,52 @@ placement, and `syn/README.rst` has the full table.
 
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
+
+- The blocks that TCM error checking changed (the D-TCM, I-TCM, AXI slave,
+  system registers, store buffer, `lsu_ex` and `lsu_wait` stages, fetch port
+  and trap unit) have not been laid out again, and `make gates` has not run
+  on the new netlist. Only the full top was synthesized on the new RTL
+  (77.5 ps of setup slack at WC). The D-TCM passed its release layout only
+  with setup repaired to 300 ps, and its injection now adds an XOR and a
+  lowest-bank pick on the RAM write data after the bank arbitration. If that
+  path does not close, the injection decision moves one register earlier.
+- The D-TCM scrub and the I-TCM scrub have no wait bound of their own. They
+  take a bank only in cycles that DMA leaves free, so a DMA stream to a bank
+  holds a scrub off, while the word stays correctable for every reader.
+- A secondary read-modify-write can be restarted without limit by drains of
+  other contexts that keep writing its word, as in release 1.0. Only the
+  restarts by DMA are bounded.
+- The D-TCM Murphi model leaves out uncorrectable errors, checking off,
+  injection, the walk, error reports and the I-TCM. The rule that a
+  read-modify-write restarted once by DMA writes ahead of DMA is not in the
+  model. The DMA side of review case E3 rests on the single DMA request
+  register, and is checked by the unit and top-level tests only.
+- Of the directed cases that the D-TCM Murphi model's planted faults give
+  (the LSU model description lists them), only back-to-back byte stores to
+  one word run as a top-level test (`ecc_dtcm_rmw`). The primary's byte store
+  met by a secondary's full-word store in the next cycle, a byte store
+  followed by a full-word store of the same context, and the three scrub
+  cases are not yet top-level tests.
+- No test forces a secondary load to lose its bank and then meet an error on
+  its retry. The random error tests reach it only by chance. Nothing measures
+  how long the I-TCM's DMA port can wait while port S fetches.
+- The isolation tests with errors inject over APB into the I-TCM only. A
+  D-TCM injection is taken by the next drain to any bank, which can be a
+  primary drain into a word the primary reads again, and the isolation
+  target does not cover the primary's own errors.
+- `target_irq_pri_miss` needs five read IDs open before each of its 24
+  interrupts. With its program starting a few cycles earlier, because the
+  lane-pair DMA port loads the image faster, its 2000 FIR iterations ended
+  after 22 interrupts, and release 1.0 also failed at several nearby start
+  cycles. The program now runs 3100 iterations, enough for every interrupt
+  to wait the testbench's limit of 2000 cycles.
+- Two branch points are not hit: the saturation of `ECC_ITCM_COUNT` from a
+  sum past 0xFFFF in one cycle (`dkd_ecc_regs.v:157`), and the clean of a
+  line whose write-back finishes in that cycle (`dkd_dcache.v:574`), which
+  release 1.0 reached and the programs' new timing no longer does.
+- `dkd_dtcm.v` and `dkd_fetch.v` hold about 646 and 645 lines of logic,
+  past the 600 at which a module is split. The DMA answer queue that the
+  D-TCM and load/store unit testbenches both contain is still written twice.
 
 - The specification does not say which thread identifier a context started
   over APB holds. The model leaves such a context out of identifier
