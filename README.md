@@ -197,7 +197,7 @@ measured it. The targets are the customer's requirements.
 | TCM error checking against the reference model: every reader with single and double errors, review cases E1 to E3, scrub, walk, injection, checking off, reset in a walk, a split packet and a debug step | all pass | pass | `make test` (`ecc_dtcm_readers`, `ecc_dtcm_forward`, `ecc_dtcm_rmw`, `ecc_dtcm_init`, `ecc_itcm_readers`, `ecc_ctrl_*`, `ecc_split_step`, `ecc_random_*`) |
 | The same with a secondary halted, stepped or interrupted while its packet waits for slot 3 | 0 | 0 of 21,054 packets in each test | `make test` (`split_hold_halt`, `split_hold_irq`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
-| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 39 killed and 1 waived of 40 rows on the final RTL | `make COVERAGE=1 mutants-ci` |
+| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | release 1.0: 39 killed and 1 waived of 40 rows. With error checking: five rows left with their rewritten lines, and of the twelve rows of the sixth and seventh draws eleven are killed and 7.03 survives (a listed known issue) | `make COVERAGE=1 mutants-ci` |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | Ready queue head is the highest priority and the oldest among equals, a push or pop adds or removes exactly one entry | proved | proved unbounded, four entries | `make formal` |
@@ -205,6 +205,7 @@ measured it. The targets are the customer's requirements.
 | D-cache: one MSHR per line and per set, one write-back of a line in flight, refill beats into the way and set their MSHR reserved | proved, a bounded proof with its depth | holds to depth 16, two sets and eight tags, whole-cache walks left out | `make formal` |
 | AXI master: a line read ID reused only after its last beat, R beats and B responses to the owner of their ID, a primary device read passed on AR by at most one read already taken and by no later secondary read | proved, a bounded proof with its depth | holds to depth 12 | `make formal` |
 | Store buffer: drain in program order, forwarding from the youngest match, no committed entry lost on a kill | proved | proved unbounded, one context's buffer of four entries | `make formal` |
+| TCM codecs, each decoder against its encoder for every data word: a clean word comes back unflagged, every single-bit error is corrected and flagged correctable, every double-bit error is flagged uncorrectable and never correctable, check bits follow the H-matrix rule | proved | proved for both codes, complete because the codecs hold no state | `make formal` |
 | D-TCM load/store rules with the read-modify-write merge cycle and the scrub, nine configurations | no violation or deadlock | pass, 51,607 to 810,930 states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) on the release 1.0 RTL | `make synth-B` |
@@ -272,6 +273,11 @@ found by a test, a proof or by reading.
   sum past 0xFFFF in one cycle (`dkd_ecc_regs.v:157`), and the clean of a
   line whose write-back finishes in that cycle (`dkd_dcache.v:574`), which
   release 1.0 reached and the programs' new timing no longer does.
+- Mutant 7.03 survives. It drops the answer term of `thr_fin` in the trap
+  unit's commit, which writes a thread operation's result register while the
+  operation still waits for the scheduler and holds off interrupt entry for
+  the whole wait. Neither `traps` nor `thread_basic` sees it, and no test yet
+  reads that register or times an interrupt during such a wait.
 - `dkd_dtcm.v` and `dkd_fetch.v` hold about 646 and 645 lines of logic,
   past the 600 at which a module is split. The DMA answer queue that the
   D-TCM and load/store unit testbenches both contain is still written twice.
