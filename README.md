@@ -231,9 +231,10 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- The blocks that TCM error checking changed (the D-TCM, I-TCM, AXI slave,
-  system registers, store buffer, `lsu_ex` and `lsu_wait` stages, fetch port
-  and trap unit) have not been laid out again, and `make gates` has not run
+- Of the blocks that TCM error checking changed, only the AXI slave has been
+  laid out again (passed, 872.2 ps setup at WC, 7.1 ps hold at BC). The
+  D-TCM, I-TCM, system registers, store buffer, `lsu_ex` and `lsu_wait`
+  stages, fetch port and trap unit have not, and `make gates` has not run
   on the new netlist. Only the full top was synthesized on the new RTL
   (77.5 ps of setup slack at WC). The D-TCM passed its release layout only
   with setup repaired to 300 ps, and its injection now adds an XOR and a
