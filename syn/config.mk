@@ -52,10 +52,15 @@ export TNS_END_PERCENT = 100
 # Hold is repaired to 8 ps rather than to 0.
 export HOLD_SLACK_MARGIN = 8
 
-# The I-TCM repairs hold to 80 ps. The fakeram7 data pins have a library hold
-# time of 50 ps.
+# The I-TCM repairs its macro pins to 80 ps, as the caches do below. The
+# fakeram7 data pins have a library hold time of 50 ps. With error checking
+# the I-TCM holds its DMA request, read-modify-write, scrub and answer
+# registers, and with every path repaired to 80 ps its clock tree step
+# stopped at the resizer's buffer limit after 3,191 hold buffers on them.
 ifeq ($(DKD_BLOCK),dkd_itcm)
-export HOLD_SLACK_MARGIN = 80
+export DKD_MACRO_HOLD_MARGIN = 80
+export PRE_CTS_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DKD_ROOT)/syn/macro_hold.tcl
 endif
 
 # The D-TCM's 16 macros hang on a clock tree of their own. Built with the

@@ -14,7 +14,7 @@ logic (see Known issues).
 
 Since release 1.0 both TCMs carry SECDED error checking. It runs at the top
 level against the reference model and the full top meets 400 MHz after
-synthesis, but the blocks it changed have not been laid out again, so the
+synthesis, but most of the blocks it changed have not been laid out again, so the
 layout figures below are those of release 1.0 (see Known issues).
 
 ```
@@ -231,10 +231,14 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- Of the blocks that TCM error checking changed, only the AXI slave has been
-  laid out again (passed, 872.2 ps setup at WC, 7.1 ps hold at BC). The
-  D-TCM, I-TCM, system registers, store buffer, `lsu_ex` and `lsu_wait`
-  stages, fetch port and trap unit have not, and `make gates` has not run
+- Of the blocks that TCM error checking changed, the AXI slave, `lsu_ex`
+  and `lsu_wait` have been laid out again and pass (the AXI slave with
+  872.2 ps setup at WC and 7.1 ps hold at BC). The I-TCM's first run stopped
+  in its clock tree step at the resizer's buffer limit after 3,191 hold
+  buffers on its new registers, and its second attempt, with only the macro
+  pins repaired to 80 ps as for the caches, has not been run. The D-TCM,
+  system registers, store buffer, fetch port and trap unit have not been
+  laid out again, and `make gates` has not run
   on the new netlist. Only the full top was synthesized on the new RTL
   (77.5 ps of setup slack at WC). The D-TCM passed its release layout only
   with setup repaired to 300 ps, and its injection now adds an XOR and a
@@ -489,19 +493,21 @@ found by a test, a proof or by reading.
 
 ## CI stage times
 
-`.ci/run` in a fresh clone of the final RTL, testbench and scripts (later
-commits change only documents), restricted to four cores (`taskset -c 4-7`,
-so `nproc` gives 4) with an empty `HOME` on an 8-core machine that ran a
-layout at the same time, took 732 seconds and exited 0.
+`.ci/run` in a fresh clone of the RTL with TCM error checking (later commits
+change only documents and layout settings), on all eight cores with an empty
+`HOME` while two layouts ran beside it, took 817 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 10 s | passed, 60 RTL files unchanged by the formatter |
-| test | 301 s | 206 passed, 0 failed |
-| elab | 11 s | passed, 60,431 cells |
-| coverage | 5 s | 100% of lines, 100% of branches, 14 of 14 cover points |
-| formal | 126 s | every proof passed |
-| mutants | 274 s | 39 killed and 1 waived of 40 rows |
+| lint | 10 s | passed, 67 RTL files unchanged by the formatter |
+| test | 245 s | 228 passed, 0 failed |
+| elab | 10 s | passed, 63,446 cells |
+| coverage | 7 s | 100% of lines, 99.9% of branches, 34 of 34 cover points |
+| formal | 110 s | every proof passed |
+| mutants | 431 s | 45 killed, 1 known survivor (7.03) and 1 waived of 47 rows |
+
+Release 1.0 took 732 seconds in a four-core run (`taskset -c 4-7`): lint
+10 s, test 301 s, elab 11 s, coverage 5 s, formal 126 s and mutants 274 s.
 
 The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
 2) took 2,882 seconds on an earlier tree with 185 tests, while the other six
