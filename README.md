@@ -515,7 +515,7 @@ cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s, formal
 324 s and mutants 1,054 s. It has not been run on two cores since. Of the
 21 tests added since then, 13 took 98 seconds of simulation in all in an
 earlier 8-core run of `.ci/run`, and the other 8 (`randdbg_7` and the seven
-`dtcm_` tests) took 42 seconds in the 4-core run above. The reach tasks of
+`dtcm_` tests) took 42 seconds in the release's 4-core run. The 22 error checking tests and 12 mutant rows added since have not been run on two cores. The reach tasks of
 the two merge proofs took 28 and 21 seconds in that earlier run.
 
 The testbenches are compiled at `-O1` (`SIM_OPT`), because at `-O2` gcc spent
