@@ -231,13 +231,13 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- Of the blocks that TCM error checking changed, the AXI slave, `lsu_ex`
-  and `lsu_wait` have been laid out again and pass (the AXI slave with
+- Of the blocks that TCM error checking changed, the AXI slave, store
+  buffer, `lsu_ex` and `lsu_wait` have been laid out again and pass (the AXI slave with
   872.2 ps setup at WC and 7.1 ps hold at BC). The I-TCM's first run stopped
   in its clock tree step at the resizer's buffer limit after 3,191 hold
   buffers on its new registers, and its second attempt, with only the macro
   pins repaired to 80 ps as for the caches, has not been run. The D-TCM,
-  system registers, store buffer, fetch port and trap unit have not been
+  system registers, fetch port and trap unit have not been
   laid out again, and `make gates` has not run
   on the new netlist. Only the full top was synthesized on the new RTL
   (77.5 ps of setup slack at WC). The D-TCM passed its release layout only
