@@ -239,8 +239,9 @@ found by a test, a proof or by reading.
   pins repaired to 80 ps as for the caches, has not been run. The D-TCM,
   system registers, fetch port and trap unit have not been
   laid out again, and `make gates` has not run
-  on the new netlist. Only the full top was synthesized on the new RTL
-  (77.5 ps of setup slack at WC). The D-TCM passed its release layout only
+  on the new netlist. The full top (77.5 ps of setup slack at WC), the
+  D-TCM (548.0 ps) and the I-TCM (892.5 ps) were synthesized on the new RTL,
+  and no other unit alone. The D-TCM passed its release layout only
   with setup repaired to 300 ps, and its injection now adds an XOR and a
   lowest-bank pick on the RAM write data after the bank arbitration. If that
   path does not close, the injection decision moves one register earlier.
