@@ -602,7 +602,7 @@ D-TCM. A store or SC.W of another context that writes the cache clears the
 reservation, or the tracked one, when its granule matches. SC.W runs from WB like the D-TCM one, looks its line up, and
 on a hit writes if the reservation holds. A miss allocates and retries. A
 cacheable SC.W cannot be flushed once it has asked the cache, and it returns 1
-when its refill ends with an error.
+when its refill ends with an error and is not reported as a bus error.
 
 The D-cache is not reached by DMA, and debug memory accesses bypass it.
 
@@ -854,7 +854,9 @@ them, are as the context's previous thread left them, or at their reset values.
 Identifiers are eight bits and never 0. The boot thread has identifier 1. Each
 create takes the next value after the last one issued, wrapping from 255 to 1,
 that no queued thread and no context holds. An identifier is therefore never
-issued again while its thread is queued or holds a context.
+issued again while its thread is queued or holds a context. A context started
+over APB holds identifier 0, as a free context does. It cannot be joined, and
+no create starts a thread in it until it exits.
 
 TJOIN (rs1 = identifier) completes at once when the identifier is 0, is the
 caller's own, has exited or was never issued. Otherwise the caller sleeps in the
@@ -995,12 +997,13 @@ step has not finished is a request halt (cause request), and it drops a partly
 issued stepped packet like any other halt. A stepped packet that
 waits at WB, such as a device load, completes first, and a trap taken by the
 stepped packet counts as the step, so the context halts with its PC at the
-handler's first packet. The first packet after a resume or a step is not
-checked against the breakpoints and watchpoints. Interrupts are taken during a
-step only when ``DBG_CFG.STEPIE`` is set. The entry then counts as the step,
-and the context halts with its PC at the handler's first packet, which has not
-issued. Without ``STEPIE`` an interrupt stays pending during the step and is
-taken after the next resume.
+handler's first packet. A stepped EBREAK that halts the context halts with
+cause EBREAK and its PC at the EBREAK packet. The first packet after a resume
+or a step is not checked against the breakpoints and watchpoints. Interrupts
+are taken during a step only when ``DBG_CFG.STEPIE`` is set. The entry then
+counts as the step, and the context halts with its PC at the handler's first
+packet, which has not issued. Without ``STEPIE`` an interrupt stays pending
+during the step and is taken after the next resume.
 
 Four breakpoints on packet address and two watchpoints on data word address
 are shared by the contexts, each with a context mask. Breakpoints are compared

@@ -92,7 +92,7 @@ write response of SLVERR or DECERR to a device write sets the context's bit
 in ``BUSERR``, records the address in ``BUSERR_ADDR`` and raises the
 bus-error local interrupt of that context while the bit is set.
 
-A store to the cacheable region whose line refill ends with an error is
+A store other than SC.W to a cacheable line whose refill ends with an error is
 dropped, and a write-back answered with an error loses the line's data. Both
 are reported like a device write error. A dropped store is charged to its own
 context with its address. A failed write-back is charged with its line address
@@ -113,7 +113,9 @@ the context's store buffer holds no device or system-register store and every
 device write of the context has its response. Once ``arvalid`` is asserted for
 a device read, the read completes and its packet commits, even if an
 interrupt or halt arrives. Device stores of one context reach the bus in
-program order. Device accesses of different contexts are not ordered with
+program order. A system-register store takes effect when it drains, which can
+be before an earlier device store of its context is on the bus. FENCE between
+them orders them. Device accesses of different contexts are not ordered with
 each other, except through FENCE.
 
 The D-cache does not send the read of a line while a write-back of that line
@@ -214,7 +216,7 @@ The APB slave reaches the system register block. An access to an unmapped
 offset, or a write to a read-only register, completes with ``pslverr``. The
 block may insert wait states with ``pready``, because core accesses to the
 system registers are served first. Byte strobes are honoured on writable
-registers.
+registers. A read of a write-only register returns 0.
 
 A write of 1 to an ``ECC_WALK`` bit while any context is running, sleeping in
 a join or waiting in WFI also completes with ``pslverr``, and no walk starts.
@@ -391,7 +393,7 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
    * - 0x2004+256c
      - ``DBG_STATUS[c]``
      - RO
-     - 0
+     - see text
      - bit 0 halted and quiet, bits 6:4 state
    * - 0x2008+256c
      - ``DBG_PC[c]``
@@ -461,8 +463,9 @@ Offsets are from ``0x0004_0000`` for core accesses and from 0 for APB.
 
 The context states are 0 free, 1 running, 2 sleeping in a join, 3 waiting in
 WFI and 4 halted. After reset context 0 is running, or halted with ``DBG_PC``
-at ``boot_addr`` when ``boot_run`` is 0, and the other contexts are free. The
-counters wrap.
+at ``boot_addr`` when ``boot_run`` is 0, and the other contexts are free.
+``DBG_STATUS`` of context 0 then reads 0x10, or 0x41 when it is halted, and
+that of the other contexts 0. The counters wrap.
 
 A halt request to a free context halts it at once. The host starts a context
 by halting it, writing ``DBG_PC`` and resuming it. A write to ``DBG_PC`` of a
@@ -472,6 +475,8 @@ quiet (``DBG_STATUS`` bit 0), completes with ``pslverr``.
 
 A core load from an unmapped system register offset raises a load access
 fault. A core store to an unmapped or read-only system register is ignored.
+Core loads and stores of one or two bytes read or write the addressed bytes
+of a register.
 
 ``ECC_DTCM_ADDR`` and ``ECC_ITCM_ADDR`` hold the address of the word or lane
 pair in the core's address map (a D-TCM address is ``0x0002_0000`` or above).

@@ -70,8 +70,8 @@ with these exceptions and additions:
 * MRET and WFI are supported. Other SYSTEM encodings with funct3 = 0 are
   illegal. MRET and WFI in U mode are illegal.
 * LR.W and SC.W (opcode ``0x2F``, funct5 ``00010`` and ``00011``, funct3 ``010``)
-  are supported on the D-TCM, and raise a load or store access fault
-  elsewhere. LR.W requires rs2 = 0. The aq and rl bits are
+  are supported on the D-TCM and the cacheable region, and raise a load or
+  store access fault elsewhere. LR.W requires rs2 = 0. The aq and rl bits are
   ignored. SC.W writes 0 to rd on success and 1 on failure. Every other AMO is
   illegal.
 * Compressed instructions are not supported.
@@ -274,9 +274,10 @@ mpucfg<n>    4      L, region locked. It binds M mode, and writes to both of its
 Region n matches an address when it is enabled and the address bits 31:5 lie
 between its base and its limit, both included. The lowest-numbered matching
 region decides the access. In U mode an access that matches no region faults.
-In M mode only locked regions are checked, and an access that matches no
-locked region is allowed. Fetch is checked once per packet, and loads and
-stores once per operation, because an aligned access never crosses a granule.
+In M mode only locked regions take part. The lowest-numbered matching locked
+region decides, and an access that matches no locked region is allowed.
+Fetch is checked once per packet, and loads and stores once per operation,
+because an aligned access never crosses a granule.
 Misalignment is checked before the MPU. Every region resets to disabled and
 unlocked, so U mode can reach nothing until regions are set up.
 
@@ -300,8 +301,8 @@ oldest packet of the context that has not committed. An interrupt entry also
 sets the previous level in ``level`` to the current level and the current
 level to the source priority (a local interrupt keeps the current level).
 Exception entry leaves ``level`` alone. MRET always sets the current level to
-the previous one, so a handler that can take an exception saves and restores
-``level`` together with ``mepc``.
+the previous one and leaves the previous level as it is, so a handler that
+can take an exception saves and restores ``level`` together with ``mepc``.
 Local interrupts are taken ahead of the controller's sources. An external
 interrupt is pending for a context (``mip`` bit 11) when the controller has an
 enabled source routed to it above its threshold and current level.
