@@ -1,14 +1,16 @@
-# Hook of the clock tree and global route steps of the two caches and the
-# D-TCM (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL in config.mk). The D-TCM keeps
-# one margin for both, so for it the hook only raises the buffer limit.
+# Hook of the clock tree and global route steps of the two caches and the two
+# TCMs (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL in config.mk).
 #
-# The macro pins of the caches are repaired to DKD_MACRO_HOLD_MARGIN, the
-# 80 ps margin of the TCMs (config.mk). The caches also hold several hundred
-# valid and way flops whose register paths are short, and a repair of every
-# path to that margin stopped the I-cache's clock tree step at the resizer's
-# buffer limit with 8,735 hold buffers and paths still 41 ps short of it. So
-# the register paths keep the configuration's HOLD_SLACK_MARGIN and only the
-# macro pins get the larger one.
+# The macro pins are repaired to DKD_MACRO_HOLD_MARGIN, which config.mk sets to
+# 80 ps for the caches and the I-TCM and to 8 ps for the D-TCM. The D-TCM's
+# margin equals HOLD_SLACK_MARGIN, so for it the hook only raises the buffer
+# limit. The caches also hold several hundred valid and way flops whose
+# register paths are short, and a repair of every path to 80 ps stopped the
+# I-cache's clock tree step at the resizer's buffer limit with 8,735 hold
+# buffers and paths still 41 ps short of it. The I-TCM's registers stopped
+# its step the same way after 3,191 (config.mk). So the register paths
+# keep the configuration's HOLD_SLACK_MARGIN and only the macro pins get the
+# larger one.
 #
 # The flow's repair call is wrapped. For the call only, the hold uncertainty at
 # the clock pins of the macros is raised by the difference of the two margins
@@ -16,7 +18,7 @@
 # clock's in the check, so it is the sum of both. It is removed after the call,
 # and the SDC that the step writes and the routed check keep the constraints
 # of the SDC. The resizer's limit on inserted buffers (20% of the instances by
-# default) is raised to 50%, because every data and tag input of the six
+# default) is raised to 50%, because every data and tag input of a cache's six
 # macros needs hold buffers.
 
 set ::dkd_sdc_file [file join [file dirname [file normalize [info script]]] constraint.sdc]

@@ -288,11 +288,11 @@ found by a test, a proof or by reading.
   past the 600 at which a module is split. The DMA answer queue that the
   D-TCM and load/store unit testbenches both contain is still written twice.
 
-- The specification does not say which thread identifier a context started
-  over APB holds. The model leaves such a context out of identifier
-  allocation and accepts any value of its `tid` CSR. The directed thread tests
-  therefore start every thread with TCREATE, and only the random thread
-  programs have a context started over APB.
+- The model does not check the identifier 0 of a context started over APB.
+  It accepts any value of that context's `tid` CSR, and any `CTX_TID` read
+  while the context is not free. The directed thread tests start every thread
+  with TCREATE, and only the random thread programs have a context started
+  over APB.
 - The model times a scheduler local interrupt entry to the cycle only when no
   APB halt, resume, step or primary write came in the 64 cycles before, because
   it does not see the cycle in which such a write changes a context's state.
@@ -321,7 +321,7 @@ found by a test, a proof or by reading.
   each array write of their fills, so its timing depends on them. A missing
   context is released only once its whole line is written, 10 cycles plus the
   bus latency after the miss.
-- The four line blocks of `dkd_fetch.v` at lines 96, 100, 108 and 113 are
+- The four line blocks of `dkd_fetch.v` at lines 110, 114, 122 and 127 are
   waived in `make coverage`, because they are bodies of functions that are
   called only with constant arguments and so are evaluated at elaboration and
   never at run time.
