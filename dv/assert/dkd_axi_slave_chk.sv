@@ -258,11 +258,13 @@ module dkd_axi_slave_chk (
   end
 
   // response queue credit
+  localparam int RqDepth = 5;
+
   a_rq_room :
   assert property (@(posedge clk) disable iff (!rst_n) rq_push |-> rq_in_ready);
   a_rq_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ({1'b0, rq_count} + {1'b0, rd_pending_reg}) <= 4'd4);
+      int'(rq_count) + int'(rd_pending_reg) <= RqDepth);
 
   // error responses
   c_read_slverr :

@@ -89,13 +89,13 @@ module dkd_axi_slave (
   localparam integer WqW = 1 + StrbW + DataW;
   localparam integer WqDepth = 2;
   localparam integer RqW = IdW + 1 + 2 + DataW;
-  localparam integer RqDepth = 4;
+  localparam integer RqDepth = 5;
   localparam integer DtcmAnsW = 4 + IdW;
   localparam integer ItcmAnsW = 2 + IdW;
   localparam integer AnsDepth = 4;
-  localparam integer CountW = 3;
+  localparam integer CountW = $clog2(RqDepth + 1);
   localparam [2:0] SizeMax = 3'd3;
-  localparam [CountW-1:0] RqDepthWord = 3'd4;
+  localparam [CountW-1:0] RqDepthWord = RqDepth[CountW-1:0];
   localparam [AddrW-1:0] ItcmBase = `DKD_ITCM_BASE;
   localparam [AddrW-1:0] DtcmBase = `DKD_DTCM_BASE;
 
@@ -293,7 +293,7 @@ module dkd_axi_slave (
   reg  [       1:0] rd_region_reg;
   reg  [       7:0] rd_left_reg;
   reg               rd_upper_reg;
-  reg  [       2:0] rd_pending_reg;
+  reg  [CountW-1:0] rd_pending_reg;
   reg  [CountW-1:0] rd_dtcm_open_reg;
   reg  [CountW-1:0] rd_itcm_open_reg;
 
@@ -328,7 +328,7 @@ module dkd_axi_slave (
     if (!rst_n) begin
       rd_busy_reg    <= 1'b0;
       rd_upper_reg   <= 1'b0;
-      rd_pending_reg <= 3'd0;
+      rd_pending_reg <= {CountW{1'b0}};
     end else begin
       if (ar_go) begin
         rd_busy_reg <= 1'b1;
@@ -340,7 +340,8 @@ module dkd_axi_slave (
       end else if (rd_word_go) begin
         rd_upper_reg <= 1'b1;
       end
-      rd_pending_reg <= rd_pending_reg + {2'b00, rd_beat_start} - {2'b00, rq_push};
+      rd_pending_reg <= rd_pending_reg + {{(CountW - 1) {1'b0}}, rd_beat_start}
+                      - {{(CountW - 1) {1'b0}}, rq_push};
     end
   end
 
