@@ -1079,11 +1079,14 @@ the access at its head. A port is requested only while its record has room,
 so at most four accesses are open in each TCM whatever its latency. The first
 read of a burst to one TCM starts only once the other TCM has answered every
 burst read, and a DECERR beat only once both have, so the beats return in
-order. A read beat starts only when the four-beat read response queue has
-room for it, counting the beats still in flight. The read error of either
-word of a 64-bit D-TCM beat makes the beat SLVERR. The write response waits
-for the write-done of every write of its burst in both TCMs, and is SLVERR
-when any of them came with a write error.
+order. A read beat starts only when the five-beat read response queue has
+room for it, counting the beats still in flight. With its bank free an I-TCM
+beat holds its place for five cycles, from its start to its pop in the cycle
+after the answer, so a read burst with ``s_axi_rready`` held high moves one
+beat a cycle from the I-TCM and one word a cycle from the D-TCM. The read
+error of either word of a 64-bit D-TCM beat makes the beat SLVERR. The write
+response waits for the write-done of every write of its burst in both TCMs,
+and is SLVERR when any of them came with a write error.
 
 TCM error checking
 ------------------

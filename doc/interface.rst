@@ -164,7 +164,9 @@ cycles later, so a burst to free D-TCM banks moves one word per cycle. A read
 answer carries the corrected word, decoded beside the read path in the same
 cycle. A partial-word write is answered four cycles after it is taken: its
 read, one cycle to correct, merge and encode, and its write. The I-TCM answers
-a pair access three or more cycles after it takes it. Read beats leave in the
+a pair access three or more cycles after it takes it and takes one in every
+cycle while its banks are free, so a read burst to free I-TCM banks moves one
+beat per cycle while ``s_axi_rready`` is high. Read beats leave in the
 order of their bursts, whichever TCM or DECERR they come from, so the first
 access of a burst to one TCM waits until the other TCM has answered every read
 of the bursts before it. The write response of a burst leaves only once its

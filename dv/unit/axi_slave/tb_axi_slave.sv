@@ -162,6 +162,7 @@ module tb_axi_slave;
 
   int itcm_gnt_percent = 60;
   int dtcm_gnt_percent = 60;
+  int itcm_extra_min = 0;
   int itcm_extra_max = 3;
   int dtcm_extra_max = 3;
   int n_tcm_writes = 0;
@@ -225,7 +226,7 @@ module tb_axi_slave;
         a.wdata = itcm_wdata;
         a.wstrb = itcm_wstrb;
         a.serial = itcm_accepted++;
-        a.bank_cycle = cycle + $urandom_range(itcm_extra_max);
+        a.bank_cycle = cycle + itcm_extra_min + $urandom_range(itcm_extra_max);
         if (itcm_we && itcm_wstrb != 8'hFF) a.bank_cycle += 2;
         itcm_queue.push_back(a);
         n_itcm_access++;
@@ -737,6 +738,66 @@ module tb_axi_slave;
     join
   endtask
 
+  // beat spacing of a long increasing read with free banks and rready held high. each tcm
+  // answers as its own does with its banks free, the i-tcm three cycles after the grant and
+  // the d-tcm two, and its port takes one access a cycle. a beat is one lane pair access to
+  // the i-tcm and one word access to the d-tcm for each 32-bit half it reads
+  localparam int ItcmFreeLatency = 3;
+  localparam int DtcmFreeLatency = 2;
+  localparam int RateBeats = 256;
+
+  bit rate_record = 1'b0;
+  int unsigned rate_beat_cycle[$];
+  int n_rate_checks = 0;
+
+  always @(posedge clk) begin
+    if (rate_record && rst_n && rvalid && rready) rate_beat_cycle.push_back(cycle);
+  end
+
+  task automatic rate_check(logic [31:0] addr, int size);
+    automatic burst_t b;
+    bit itcm = in_itcm(addr);
+    int spacing = (!itcm && size == 3) ? 2 : 1;
+    b.id = 4'h9;
+    b.addr = addr;
+    b.size = 3'(size);
+    b.len = 8'(RateBeats - 1);
+    b.burst = `DKD_AXI_BURST_INCR;
+
+    itcm_gnt_percent = 100;
+    itcm_extra_min = ItcmFreeLatency - 1;
+    itcm_extra_max = 0;
+    dtcm_gnt_percent = 100;
+    dtcm_extra_max = DtcmFreeLatency - 2;
+    rready_percent = 100;
+
+    rate_beat_cycle.delete();
+    rate_record = 1'b1;
+    read_burst(b);
+    rate_record = 1'b0;
+    if (rate_beat_cycle.size() != RateBeats) begin
+      $fatal(1, "rate burst at %h gave %0d beats", addr, rate_beat_cycle.size());
+    end
+    for (int n = 1; n < RateBeats; n++) begin
+      if (rate_beat_cycle[n] - rate_beat_cycle[n-1] > spacing) begin
+        $fatal(1,
+               "%s read of size %0d at %h: beat %0d came %0d cycles after beat %0d, %0d beats took %0d cycles after the first",
+               itcm ? "i-tcm" : "d-tcm", size, addr, n, rate_beat_cycle[n] - rate_beat_cycle[n-1],
+               n - 1, RateBeats, rate_beat_cycle[RateBeats-1] - rate_beat_cycle[0]);
+      end
+    end
+    $display("%s read of size %0d: %0d beats in %0d cycles after the first", itcm ? "i-tcm" : "d-tcm",
+             size, RateBeats, rate_beat_cycle[RateBeats-1] - rate_beat_cycle[0]);
+    n_rate_checks++;
+
+    itcm_gnt_percent = 60;
+    itcm_extra_min = 0;
+    itcm_extra_max = 3;
+    dtcm_gnt_percent = 60;
+    dtcm_extra_max = 3;
+    rready_percent = 70;
+  endtask
+
   // one debug word at a time, checked against the answer the model gave it
   localparam int DebugWaitLimit = 64;
   int n_debug_itcm = 0;
@@ -1009,6 +1070,12 @@ module tb_axi_slave;
     dtcm_gnt_percent = 60;
     rready_percent = 70;
 
+    // long reads at the rate of each tcm port
+    for (int size = 2; size <= 3; size++) begin
+      rate_check(ItcmBase + 32'h2000, size);
+      rate_check(DtcmBase + 32'h2000, size);
+    end
+
     // reset in the middle of traffic, then an access in the first cycle after it
     for (int round = 0; round < 20; round++) begin
       fork
@@ -1072,7 +1139,7 @@ module tb_axi_slave;
     if (n_decerr < 20 || n_narrow < 100 || n_wrap < 50 || n_fixed < 20 || n_partial_strobe < 100
         || n_region_switches < 300 || n_debug_itcm < 100 || n_debug_dtcm < 100
         || n_read_slverr < 50 || n_write_slverr < 20 || n_itcm_partial < 50 || n_debug_err < 10
-        || itcm_open_most != 4 || dtcm_open_most != 4)
+        || itcm_open_most != 4 || dtcm_open_most != 4 || n_rate_checks != 4)
     begin
       $fatal(1, "stimulus did not reach every case");
     end
