@@ -23,10 +23,12 @@ module dkd_scoreboard_chk (
   localparam logic [3:0] FuDiv = `DKD_FU_DIV;
   localparam logic [3:0] FuMac = `DKD_FU_MAC;
   localparam logic [3:0] FuLsu = `DKD_FU_LSU;
+  localparam logic [3:0] FuBru = `DKD_FU_BRU;
 
   function automatic logic is_long(logic [3:0] fu, logic [4:0] op);
     if (fu == FuMul || fu == FuDiv) return 1'b1;
     if (fu == FuMac) return op == `DKD_MAC_ACCR || op == `DKD_MAC_ACCRH || op == `DKD_MAC_ACCEXT;
+    if (fu == FuBru) return op == `DKD_BRU_JAL || op == `DKD_BRU_JALR;
     if (fu != FuLsu) return 1'b0;
     return op == `DKD_LSU_LB || op == `DKD_LSU_LH || op == `DKD_LSU_LW || op ==
     `DKD_LSU_LBU

@@ -60,12 +60,16 @@ module dkd_scoreboard (
       || op == `DKD_LSU_LW || op == `DKD_LSU_LBU || op == `DKD_LSU_LHU || op == `DKD_LSU_LR);
       // every mac-unit op that writes rd does so from ex2, the halved accext included
       wire is_acc_read = (fu == `DKD_FU_MAC);
+      // The link of JAL and JALR is a slot-3 result, which the ex2 bypass does not
+      // carry, so its destination is held here for one cycle like a load's.
+      wire is_link = (fu == `DKD_FU_BRU);
       wire [NReg-1:0] rd_onehot = {{(NReg - 1) {1'b0}}, 1'b1} << rd;
 
       assign op_valid[k] = uop[`DKD_UOP_V];
       assign op_div[k] = op_valid[k] && (fu == `DKD_FU_DIV);
       assign op_late[k] = op_valid[k] && rd_we
-                        && (fu == `DKD_FU_MUL || fu == `DKD_FU_DIV || is_load || is_acc_read);
+                        && (fu == `DKD_FU_MUL || fu == `DKD_FU_DIV || is_load || is_acc_read
+                        || is_link);
       assign op_store[k] = op_valid[k] && (fu == `DKD_FU_LSU)
                          && (op == `DKD_LSU_SB || op == `DKD_LSU_SH || op == `DKD_LSU_SW);
       assign pos_late_mask[k] = (issue_pos[k] && op_late[k]) ? rd_onehot : {NReg{1'b0}};
