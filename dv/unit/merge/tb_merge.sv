@@ -20,6 +20,8 @@ module tb_merge;
   localparam logic [3:0] FuDiv = `DKD_FU_DIV;
   localparam logic [3:0] FuMac = `DKD_FU_MAC;
   localparam logic [3:0] FuLsu = `DKD_FU_LSU;
+  localparam logic [3:0] FuBru = `DKD_FU_BRU;
+  localparam int LinkSeen = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -192,6 +194,10 @@ module tb_merge;
   longint            last_pop             [NI];
   longint            split_pkts           [NI];
   longint            mid_split_prim;
+  logic   [    31:0] link_dst             [NI] [C] [2];
+  longint            link_held            [NI];
+  longint            link_next            [NI];
+  longint            link_prim_next       [NI];
   int                switches_clean;
   int                switches_dirty;
   logic              cmp_active;
@@ -213,6 +219,10 @@ module tb_merge;
     return u[`DKD_UOP_OP];
   endfunction
 
+  function automatic logic is_jump(logic [U-1:0] u);
+    return fu_of(u) == FuBru && (op_of(u) == `DKD_BRU_JAL || op_of(u) == `DKD_BRU_JALR);
+  endfunction
+
   function automatic logic is_late(logic [U-1:0] u);
     logic [3:0] fu;
     logic [4:0] op;
@@ -224,6 +234,7 @@ module tb_merge;
     if (!u[`DKD_UOP_V] || !u[`DKD_UOP_RD_WE]) return 1'b0;
     if (fu == FuMul || fu == FuDiv) return 1'b1;
     if (fu == FuMac) return op == `DKD_MAC_ACCR || op == `DKD_MAC_ACCRH || op == `DKD_MAC_ACCEXT;
+    if (fu == FuBru) return is_jump(u);
     return fu == FuLsu && load;
   endfunction
 
@@ -321,8 +332,9 @@ module tb_merge;
         end
         9, 10, 11: begin
           fu = `DKD_FU_BRU;
-          op = r2[2] ? `DKD_BRU_JAL : `DKD_BRU_BNE;
-          rd_we = rd_we && op == `DKD_BRU_JAL;
+          op = r2[2] ? (r2[3] ? `DKD_BRU_JALR : `DKD_BRU_JAL) : `DKD_BRU_BNE;
+          rd_we = rd_we && op != `DKD_BRU_BNE;
+          if (op == `DKD_BRU_JALR) rs1_re = 1'b1;
         end
         12, 13: begin
           fu = `DKD_FU_CSR;
@@ -710,6 +722,45 @@ module tb_merge;
     return 1'b1;
   endfunction
 
+  // A packet that reads the link of a jump issued one cycle earlier must not issue. The
+  // counts show that such packets came up and that they issued two cycles after the jump.
+  task automatic check_link(int i);
+    logic [31:0] reads;
+    logic [U-1:0] u;
+    logic killed;
+    for (int c = 0; c < C; c++) begin
+      reads = '0;
+      for (int k = 0; k < 4; k++) begin
+        u = huop[i][c][k];
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RS1_RE]) reads[u[`DKD_UOP_RS1]] = 1'b1;
+        if (u[`DKD_UOP_V] && u[`DKD_UOP_RS2_RE]) reads[u[`DKD_UOP_RS2]] = 1'b1;
+      end
+      reads[0] = 1'b0;
+      killed = fl_kill_all[i][c] || fl_kill_young[i][c] || fe_redirect_valid[i][c];
+
+      if (fe_head_valid[i][c] && !m_started[i][c] && !killed && ctx_issue_en[i][c]) begin
+        if ((reads & link_dst[i][c][0]) != '0) begin
+          link_held[i]++;
+          if (now_pos[i][c] != 4'd0)
+            $fatal(
+                1, "cycle %0d inst %0d: ctx %0d read a link one cycle after its jump", cycle, i, c
+            );
+        end else if ((reads & link_dst[i][c][1]) != '0 && now_pos[i][c] != 4'd0) begin
+          link_next[i]++;
+          if (primary_valid && c == int'(primary_ctx)) link_prim_next[i]++;
+        end
+      end
+
+      link_dst[i][c][1] = link_dst[i][c][0];
+      link_dst[i][c][0] = '0;
+      for (int k = 0; k < 4; k++) begin
+        u = huop[i][c][k];
+        if (now_pos[i][c][k] && is_jump(u) && u[`DKD_UOP_RD_WE])
+          link_dst[i][c][0][u[`DKD_UOP_RD]] = 1'b1;
+      end
+    end
+  endtask
+
   // model state after the cycle
   task automatic update_model(int i);
     logic [3:0] pend;
@@ -918,6 +969,7 @@ module tb_merge;
         m_boost[i][c] = 1'b0;
         boost_pkt_cycles[i][c] = 0;
         for (int a = 0; a < 2; a++) begin
+          link_dst[i][c][a] = '0;
           r_any[i][c][a] = 1'b0;
           r_alive[i][c][a] = 1'b0;
           r_seq[i][c][a] = '0;
@@ -977,6 +1029,9 @@ module tb_merge;
       boost_pkts[i] = 0;
       boost_mg_cycles[i] = 0;
       boost_pkt_max[i] = 0;
+      link_held[i] = 0;
+      link_next[i] = 0;
+      link_prim_next[i] = 0;
     end
     primary_ctx = 2'd0;
     reset_left  = 0;
@@ -1028,6 +1083,7 @@ module tb_merge;
       logic clean;
 
       for (int i = 0; i < NI; i++) check(i);
+      for (int i = 0; i < NI; i++) check_link(i);
 
       // the primary issues identically whatever the secondaries do
       if (cmp_active) begin
@@ -1131,6 +1187,11 @@ module tb_merge;
               i, boost_pkts[i], boost_wait_max[i][0], BoostAluBound, boost_wait_max[i][1],
               BoostSlotBound, boost_mg_cycles[i], boost_pkt_max[i]);
           if (boost_pkts[i] < 20) $fatal(1, "inst %0d: only %0d boosted packets", i, boost_pkts[i]);
+          $display(
+              "inst %0d: link readers held one cycle after the jump %0d, issued two cycles after %0d (primary %0d)",
+              i, link_held[i], link_next[i], link_prim_next[i]);
+          if (link_held[i] < LinkSeen || link_next[i] < LinkSeen || link_prim_next[i] < LinkSeen)
+            $fatal(1, "inst %0d: too few link readers one and two cycles after a jump", i);
           for (int c = 0; c < C; c++) begin
             if (pkts_done[i][c] < 100)
               $fatal(1, "inst %0d ctx %0d completed only %0d packets", i, c, pkts_done[i][c]);
