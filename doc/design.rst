@@ -85,15 +85,16 @@ Producer                                        Earliest consumer issue
 =============================================== ==================================
 ALU result                                      t+1
 multiply, MAC result to a register, D-TCM load  t+2
+jump link (JAL, JALR)                           t+2
 accumulator, into the next MAC                  t+1
 divide                                          after the result is written
 CSR read                                        after the packet commits
 =============================================== ==================================
 
 The ALU result is forwarded from the EX2 stage register into the EX1 operand
-multiplexer, and MAC and load results from the WB stage register. RD reads the
-bank with write-through of the write in WB, so a consumer issued three cycles
-after its producer reads the new value from RD.
+multiplexer, and MAC results, loads and jump links from the WB stage register.
+RD reads the bank with write-through of the write in WB, so a consumer issued
+three cycles after its producer reads the new value from RD.
 
 Merge and issue
 ---------------
@@ -163,14 +164,14 @@ at age zero. With three secondaries the first packet's slot-3 operation loses
 at most four free cycles once its other operations have issued. The latency
 tests measure the remaining time from sampling to the first issue.
 
-The scoreboard of each context holds the destinations of loads and MAC-unit
-results in RD, of divides until their result is written, and of a load that
-waits at WB. A packet that reads or writes one of them waits. ALU results never
-cause a wait. The check takes the packet's register-use mask, in which bit r is
-set when a valid operation reads register r with its read enable or writes it
-with its write enable, and bit 0 is always clear. The packet waits while the
-mask and the pending destinations share a bit. The mask comes from the packet
-buffer, so no register number is decoded in MG.
+The scoreboard of each context holds the destinations of loads, MAC-unit
+results and jump links in RD, of divides until their result is written, and of
+a load that waits at WB. A packet that reads or writes one of them waits. ALU
+results never cause a wait. The check takes the packet's register-use mask, in
+which bit r is set when a valid operation reads register r with its read enable
+or writes it with its write enable, and bit 0 is always clear. The packet waits
+while the mask and the pending destinations share a bit. The mask comes from
+the packet buffer, so no register number is decoded in MG.
 
 Register files and bypass
 -------------------------
