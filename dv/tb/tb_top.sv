@@ -1792,6 +1792,7 @@ module tb_top;
   `include "tb_ecc_ctrl.svh"
   `include "tb_ecc_iso.svh"
   `include "tb_ecc_split.svh"
+  `include "tb_slave_rate.svh"
 
   // Every test body runs in a process of its own, named by the test or by the
   // start of its name. The simulator expands each task at every call site, so
@@ -1859,6 +1860,7 @@ module tb_top;
   `TB_TEST_FAMILY(ecc_ctrl_, test_ecc_ctrl)
   `TB_TEST_FAMILY(ecc_iso_, test_ecc_iso)
   `TB_TEST(ecc_split_step)
+  `TB_TEST(slave_rate)
 
   initial begin
     string text;
