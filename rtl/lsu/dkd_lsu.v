@@ -343,6 +343,7 @@ module dkd_lsu (
   wire [Ctx-1:0] wait_io_req;
   wire [Ctx-1:0] wait_sc_req;
   wire [Ctx-1:0] wait_resv_set;
+  wire [Ctx-1:0] wait_resv_late;
   wire [Ctx-1:0] wait_resv_clear;
   wire [Ctx*SeqW-1:0] wait_seq;
   wire [Ctx-1:0] wait_fault;
@@ -474,6 +475,7 @@ module dkd_lsu (
           .wdata         (wait_wdata[c*32+:32]),
           .check         (wait_check[c*CheckW+:CheckW]),
           .resv_set      (wait_resv_set[c]),
+          .resv_late     (wait_resv_late[c]),
           .resv_clear    (wait_resv_clear[c]),
           .seq           (wait_seq[c*SeqW+:SeqW]),
           .done          (ls_wb_done[c]),
@@ -622,6 +624,7 @@ module dkd_lsu (
       .set_gran     (ex2_addr[31:4]),
       .set_seq      (ex2_seq),
       .wait_set     (wait_resv_set),
+      .wait_late    (wait_resv_late),
       .wait_clear   (wait_resv_clear),
       .wait_gran    (wait_gran),
       .wait_seq     (wait_seq),

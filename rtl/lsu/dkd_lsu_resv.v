@@ -16,6 +16,7 @@ module dkd_lsu_resv (
     input wire [                    31:4] set_gran,
     input wire [          `DKD_SEQ_W-1:0] set_seq,
     input wire [           `DKD_NCTX-1:0] wait_set,
+    input wire [           `DKD_NCTX-1:0] wait_late,
     input wire [           `DKD_NCTX-1:0] wait_clear,
     input wire [        `DKD_NCTX*28-1:0] wait_gran,
     input wire [`DKD_NCTX*`DKD_SEQ_W-1:0] wait_seq,
@@ -93,6 +94,16 @@ module dkd_lsu_resv (
     ex2_lr_hit_reg <= ex1_lr_hit;
   end
 
+  // A waiting cacheable lr sets its pending reservation two cycles after its
+  // c1 read, so the write of the cycle between is kept here. The context's
+  // younger packets are flushed while it waits, so the compare is on its
+  // waiting granule then.
+  reg [Ctx-1:0] wait_hit_reg;
+
+  always @(posedge clk) begin
+    wait_hit_reg <= resv_hit_new;
+  end
+
   always @* begin
     for (i = 0; i < Ctx; i = i + 1) begin
       resv_set[i] = (set_valid && (set_ctx == i[CtxW-1:0])) || wait_set[i];
@@ -157,7 +168,8 @@ module dkd_lsu_resv (
     for (i = 0; i < Ctx; i = i + 1) begin
       if (resv_set[i]) begin
         pend_ok_reg[i] <= ~resv_hit_new[i] &
-            ~(set_valid & set_tcm & ex2_lr_hit_reg & (set_ctx == i[CtxW-1:0]));
+            ~(set_valid & set_tcm & ex2_lr_hit_reg & (set_ctx == i[CtxW-1:0])) &
+            ~(wait_set[i] & wait_late[i] & wait_hit_reg[i]);
         pend_gran_reg[i*GranW+:GranW] <= resv_set_gran[i*GranW+:GranW];
         pend_seq_reg[i*SeqW+:SeqW] <= resv_set_seq[i*SeqW+:SeqW];
       end else if (resv_hit_pend[i]) begin

@@ -68,6 +68,7 @@ module dkd_lsu_wait (
     output wire [          31:0] wdata,
     output wire [           6:0] check,
     output wire                  resv_set,
+    output wire                  resv_late,
     output wire                  resv_clear,
     output wire [`DKD_SEQ_W-1:0] seq,
 
@@ -299,6 +300,9 @@ module dkd_lsu_wait (
   assign dc_req = (state_reg == StCache) & ~kill;
   assign dc_kind = cache_kind_reg;
   assign resv_set = ((state_reg == StRetry) & rl_gnt & lr) | ((state_reg == StCache) & dc_done & lr & ~dc_fault);
+  // a cacheable lr is done two cycles after its c1 read, a retry sets in the
+  // cycle of its bank read
+  assign resv_late = (state_reg == StCache);
   assign resv_clear = clear_resv;
   assign seq = seq_reg;
 
