@@ -599,7 +599,10 @@ the response was an error, its report.
 LR.W on a cacheable line reads through the cache like a load, and its
 reservation is tracked from that read and takes effect at commit as for the
 D-TCM. A store or SC.W of another context that writes the cache clears the
-reservation, or the tracked one, when its granule matches. SC.W runs from WB like the D-TCM one, looks its line up, and
+reservation, or the tracked one, when its granule matches. An LR.W that waits
+at WB reads in C1 two cycles before ``rq_done`` and sets its pending
+reservation at ``rq_done``, so the write of the cycle between is kept for each
+context and clears the pending reservation as it is set. SC.W runs from WB like the D-TCM one, looks its line up, and
 on a hit writes if the reservation holds. A miss allocates and retries. A
 cacheable SC.W cannot be flushed once it has asked the cache, and it returns 1
 when its refill ends with an error.

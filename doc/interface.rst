@@ -686,7 +686,9 @@ Debug halt and an interrupt for one context              the interrupt entry is 
 Breakpoint write and a matching packet of a context in   a packet that has not issued when the write completes
 its mask                                                 halts before it commits, with cause breakpoint. One
                                                          that has issued is not stopped
-LR.W reservation and a DMA or other-context store        the store clears the reservation, and SC.W fails
+LR.W reservation and a DMA or other-context store or     the store clears the reservation, and SC.W fails
+SC.W written to its granule in or after the cycle of
+the LR.W's read
 LR.W reservation and a trap entry, MRET, thread start    the reservation is cleared, and the next SC.W of the
 or debug PC write of its context                         context fails unless an LR.W comes first
 A write by DMA, the D-cache or another bus master to     fetch keeps returning the old packet until the line is

@@ -1,7 +1,8 @@
 module dkd_lsu_chk #(
     parameter int CTX     = 4,
     parameter int CTX_W   = 2,
-    parameter int INDEX_W = 13
+    parameter int INDEX_W = 13,
+    parameter int OP_W    = 5
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -37,8 +38,29 @@ module dkd_lsu_chk #(
     input logic [        CTX-1:0] drop_pend,
     input logic                   drop_report,
     input logic                   rl_ecc_corr,
-    input logic                   rl_ecc_uncorr
+    input logic                   rl_ecc_uncorr,
+    input logic [   CTX*OP_W-1:0] wait_op,
+    input logic [     CTX*28-1:0] wait_gran,
+    input logic                   rl_gnt,
+    input logic [        CTX-1:0] rl_pick,
+    input logic                   lk_gnt,
+    input logic                   ex1_lr,
+    input logic [           31:4] ex1_gran,
+    input logic                   c1_pick,
+    input logic                   pick_drain,
+    input logic [      CTX_W-1:0] pick_ctx,
+    input logic [        CTX-1:0] wr_written,
+    input logic                   dma_write,
+    input logic [    INDEX_W-1:0] dma_index,
+    input logic                   cw_valid,
+    input logic [      CTX_W-1:0] cw_ctx,
+    input logic [           31:4] cw_addr,
+    input logic [        CTX-1:0] pend_commit,
+    input logic [     CTX*28-1:0] pend_gran,
+    input logic [        CTX-1:0] resv_valid
 );
+
+  localparam logic [27-INDEX_W:0] TcmTop = 28'(`DKD_DTCM_BASE >> 4) >> INDEX_W;
 
   // ex2 answers at most one way, and only for a valid operation
   a_ex2_onehot :
@@ -111,6 +133,58 @@ module dkd_lsu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_start && ex2_start |-> wb_ctx != ex2_ctx);
 
+  // An lr.w reservation is taken at the read that gave the lr.w its value: the
+  // d-tcm bank read in ex1 or of a retry, the d-cache lookup in ex1 or the c1
+  // read of a waiting lr.w. A write of another context to the granule from
+  // that cycle until the commit leaves no reservation.
+  function automatic logic other_write(input int c, input logic [27:0] gran);
+    other_write = dma_write && {TcmTop, dma_index} == gran;
+    for (int d = 0; d < CTX; d++) begin
+      if (d != c && wr_written[d] && {TcmTop, wr_index[d*INDEX_W+:INDEX_W]} == gran)
+        other_write = 1'b1;
+    end
+    if (cw_valid && int'(cw_ctx) != c && cw_addr == gran) other_write = 1'b1;
+  endfunction
+
+  for (genvar c = 0; c < CTX; c++) begin : g_resv
+    logic        read_now;
+    logic [27:0] read_gran;
+    logic        track_reg;
+    logic        hit_reg;
+    logic [27:0] track_gran_reg;
+
+    wire wait_lr = wait_op[c*OP_W+:OP_W] == `DKD_LSU_LR;
+
+    always_comb begin
+      read_now  = 1'b1;
+      read_gran = wait_gran[c*28+:28];
+      if (lr_read && int'(lr_ctx) == c) read_gran = {TcmTop, lr_index};
+      else if (lk_gnt && ex1_lr && int'(lr_ctx) == c) read_gran = ex1_gran;
+      else if (rl_gnt && rl_pick[c] && wait_lr) read_gran = wait_gran[c*28+:28];
+      else if (c1_pick && !pick_drain && int'(pick_ctx) == c && wait_lr)
+        read_gran = wait_gran[c*28+:28];
+      else read_now = 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        track_reg <= 1'b0;
+        hit_reg   <= 1'b0;
+      end else if (read_now) begin
+        track_reg <= 1'b1;
+        hit_reg <= other_write(c, read_gran);
+        track_gran_reg <= read_gran;
+      end else begin
+        hit_reg <= hit_reg | other_write(c, track_gran_reg);
+      end
+    end
+
+    a_resv_write_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pend_commit[c] && track_reg && track_gran_reg == pend_gran[c*28+:28] &&
+        (hit_reg || other_write(c, track_gran_reg)) |=> !resv_valid[c]);
+  end
+
   c_wb_retry :
   cover property (@(posedge clk) disable iff (!rst_n) wb_start);
   c_retry_corrected :
@@ -129,7 +203,8 @@ endmodule
 bind dkd_lsu dkd_lsu_chk #(
     .CTX    (Ctx),
     .CTX_W  (CtxW),
-    .INDEX_W(TcmAw - 4)
+    .INDEX_W(TcmAw - 4),
+    .OP_W   (`DKD_OP_W)
 ) u_lsu_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -165,5 +240,24 @@ bind dkd_lsu dkd_lsu_chk #(
     .drop_pend(drop_pend_reg),
     .drop_report(drop_valid && !io_err_set),
     .rl_ecc_corr(rl_ecc_corr),
-    .rl_ecc_uncorr(rl_ecc_uncorr)
+    .rl_ecc_uncorr(rl_ecc_uncorr),
+    .wait_op(wait_op),
+    .wait_gran(wait_gran),
+    .rl_gnt(rl_gnt),
+    .rl_pick(rl_pick),
+    .lk_gnt(lk_gnt),
+    .ex1_lr(ex1_lr),
+    .ex1_gran(ex1_word_addr[31:4]),
+    .c1_pick(u_dcache.c1_pick),
+    .pick_drain(u_dcache.pick_drain),
+    .pick_ctx(u_dcache.pick_ctx),
+    .wr_written(wr_written),
+    .dma_write(dma_bank_write),
+    .dma_index(dma_bank_index),
+    .cw_valid(cw_valid),
+    .cw_ctx(cw_ctx),
+    .cw_addr(cw_addr),
+    .pend_commit(u_resv.pend_commit),
+    .pend_gran(u_resv.pend_gran_reg),
+    .resv_valid(u_resv.resv_valid_reg)
 );

@@ -1155,6 +1155,96 @@ module tb_lsu;
     check_code(a);
   endtask
 
+  // A waiting lr.w takes its reservation at its retry read, so a write of
+  // another context to the granule from that read on must make its sc.w fail,
+  // and one before it must not. The write is a dma write or the other
+  // context's drain, started a swept number of cycles before or after the
+  // lr.w is let go, and the two cycles are taken from the bank ports.
+  int mon_ctx = -1;
+  int mon_other = -1;
+  logic [31:0] mon_addr;
+  int unsigned mon_read;
+  int unsigned mon_write;
+  bit mon_read_seen;
+  bit mon_write_seen;
+
+  always @(negedge clk) begin
+    if (rst_n && mon_ctx >= 0) begin
+      if (u_dut.rl_gnt && u_dut.rl_pick[mon_ctx]) begin
+        mon_read = cycle;
+        mon_read_seen = 1;
+      end
+      if ((u_dut.dma_bank_write && u_dut.dma_bank_index == mon_addr[`DKD_DTCM_AW-1:4]) ||
+          (u_dut.wr_written[mon_other] &&
+           u_dut.wr_index[mon_other*(`DKD_DTCM_AW-4)+:`DKD_DTCM_AW-4] == mon_addr[`DKD_DTCM_AW-1:4])) begin
+        if (mon_write_seen) $fatal(1, "two writes to the granule in one round");
+        mon_write = cycle;
+        mon_write_seen = 1;
+      end
+    end
+  end
+
+  task automatic lr_write_after_read(int c, int other, logic [31:0] a, bit use_dma);
+    int unsigned late = 0;
+    int unsigned early = 0;
+    int unsigned next_cycle = 0;
+    logic [SeqW-1:0] seq = 1;
+    mon_ctx = c;
+    mon_other = other;
+    mon_addr = a;
+    for (int k = -4; k < 6; k++) begin
+      logic [31:0] data = $urandom;
+      bit held;
+      drain();
+      dma_quiet();
+      scrub_idle();
+      mon_read_seen = 0;
+      mon_write_seen = 0;
+      plant(a, Single << 9);
+      ex(c, seq, `DKD_LSU_LR, a, 0, 0, 32'h1 << 9);
+      expect_done("lr with a correctable error");
+      wb_check(c, seq, 1);
+      fork
+        begin
+          repeat (k > 0 ? k : 0) @(negedge clk);
+          if (use_dma) begin
+            dma_access(1, a + 4, $urandom, 4'hF);
+          end else begin
+            ex(other, 4'(k), `DKD_LSU_SW, a + 8, $urandom);
+            commit(other, 4'(k));
+          end
+        end
+        begin
+          repeat (k < 0 ? -k : 0) @(negedge clk);
+          go(c, `DKD_LSU_LR, a);
+        end
+      join
+      drain();
+      dma_quiet();
+      commit(c, seq);
+      if (!mon_read_seen || !mon_write_seen) $fatal(1, "round %0d saw no retry read or no write", k);
+
+      // the rule, from the two cycles
+      held = mon_write < mon_read;
+      resv_valid[c] = held;
+      resv_gran[c] = a >> 4;
+      if (held) early++;
+      else late++;
+      if (mon_write == mon_read + 1) next_cycle++;
+      ex(c, seq + 1, `DKD_LSU_SC, a, data);
+      expect_wait("sc after a retried lr");
+      go(c, `DKD_LSU_SC, a, data);
+      commit(c, seq + 1);
+      seq = seq + 2;
+    end
+    mon_ctx = -1;
+    if (next_cycle == 0 || early == 0 || late == 0)
+      $fatal(1, "writes around the retry read: %0d before, %0d after, %0d in the next cycle",
+             early, late, next_cycle);
+    $display("lr retry against %0s writes: %0d before the read, %0d after, %0d in the next cycle",
+             use_dma ? "dma" : "drain", early, late, next_cycle);
+  endtask
+
   // random traffic, one operation per cycle from any context
 
   typedef struct {
@@ -1702,6 +1792,8 @@ module tb_lsu;
     partial_drain(3, Tcm + 32'h7B0);
     lr_corrected(1, 3, Tcm + 32'h7C0);
     lr_corrected(0, 2, Tcm + 32'h7D0);
+    lr_write_after_read(2, 1, Tcm + 32'h7F0, 1);
+    lr_write_after_read(3, 0, Tcm + 32'h7F0, 0);
 
     // with checking off the word is used as read
     drain();
