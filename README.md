@@ -245,6 +245,14 @@ found by a test, a proof or by reading.
   with setup repaired to 300 ps, and its injection now adds an XOR and a
   lowest-bank pick on the RAM write data after the bank arbitration. If that
   path does not close, the injection decision moves one register earlier.
+- A cacheable SC.W can succeed after another context's SC.W has written its
+  granule when the line was evicted and refilled, or flushed by DFLUSH or
+  DFLUSHALL, since the LR.W. Two contexts then write the same value, so
+  three contexts counting 240 times end short, and an LR.W and SC.W lock
+  admits two holders. `lrsc_evict`, `lrsc_evict_bp`, `lrsc_flush_count`,
+  `lrsc_flushall_count_bp` and `lock_evict` fail for this and are listed as
+  known in the test list. The DFLUSHALL program passed on the four seeds
+  tried without backpressure, because a walk reaches the line rarely.
 - The D-TCM scrub and the I-TCM scrub have no wait bound of their own. They
   take a bank only in cycles that DMA leaves free, so a DMA stream to a bank
   holds a scrub off, while the word stays correctable for every reader.
