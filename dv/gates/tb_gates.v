@@ -12,6 +12,8 @@ module tb_gates;
   localparam [31:0] TestEnd = 32'h7FFF_FFF0;
   localparam [15:0] DbgCtrl = 16'h2000;
   localparam [15:0] DbgPc = 16'h2008;
+  localparam [15:0] EccWalk = 16'h021C;
+  localparam integer WalkLimit = 4096;
 
   reg          clk = 1'b0;
   reg          rst_n = 1'b0;
@@ -586,6 +588,49 @@ module tb_gates;
     end
   endtask
 
+  task apb_read;
+    input [15:0] addr;
+    output [31:0] data;
+    begin
+      settle;
+      s_apb_psel    = 1'b1;
+      s_apb_penable = 1'b0;
+      s_apb_pwrite  = 1'b0;
+      s_apb_paddr   = addr;
+      s_apb_pstrb   = 4'h0;
+      settle;
+      s_apb_penable = 1'b1;
+      while (!s_apb_pready) settle;
+      data = s_apb_prdata;
+      if (s_apb_pslverr) begin
+        $display("ERROR: apb read of %04x answered pslverr", addr);
+        errors = errors + 1;
+      end
+      settle;
+      s_apb_psel    = 1'b0;
+      s_apb_penable = 1'b0;
+    end
+  endtask
+
+  // TCM contents after power-up are undefined, so both TCMs are walked
+  // before the image is loaded, as the host must do before partial writes
+  task walk_tcms;
+    reg [31:0] status;
+    integer walk_start;
+    begin
+      walk_start = cycle;
+      apb_write(EccWalk, 32'h3);
+      status = 32'h3;
+      while (status[1:0] !== 2'b00 && cycle - walk_start < WalkLimit) apb_read(EccWalk, status);
+      if (status[1:0] !== 2'b00) begin
+        $display("ERROR: ECC_WALK reads %08x after %0d cycles", status, cycle - walk_start);
+        errors = errors + 1;
+      end else begin
+        $display("tcm walks ended after %0d cycles", cycle - walk_start);
+      end
+    end
+  endtask
+
   task compare_results;
     integer i;
     reg [31:0] seen;
@@ -645,6 +690,7 @@ module tb_gates;
     else $display("RESET FAILED with %0d errors", reset_errors);
 
     // the program, against the model
+    walk_tcms;
     load_image;
     started = cycle;
     $display("image loaded at cycle %0d", cycle);

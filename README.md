@@ -14,8 +14,9 @@ logic (see Known issues).
 
 Since release 1.0 both TCMs carry SECDED error checking. It runs at the top
 level against the reference model and the full top meets 400 MHz after
-synthesis, but most of the blocks it changed have not been laid out again, so the
-layout figures below are those of release 1.0 (see Known issues).
+synthesis. Of the blocks it changed, the AXI slave, I-TCM, store buffer and
+load/store submodules are laid out on the current RTL and pass, and the
+D-TCM, system registers, fetch port and trap unit are not (see Known issues).
 
 ```
               boot_addr, boot_run, irq_src[63:0]
@@ -55,7 +56,7 @@ layout figures below are those of release 1.0 (see Known issues).
   operand capture for packets that split across cycles, and commit of a packet
   as a whole.
 - Eight-stage pipeline (F1 F2 PB MG RD EX1 EX2 WB) with bypass from EX2 and WB,
-  two-cycle MAC and D-TCM load use, and back-to-back accumulation.
+  two-cycle MAC, D-TCM load and jump link use, and back-to-back accumulation.
 - 64 KB I-TCM with two fetch ports, split gshare and BTB predictor in flops,
   and per-context return stacks.
 - 32 KB two-way I-cache with 64-byte lines over the cacheable region, two
@@ -90,8 +91,9 @@ layout figures below are those of release 1.0 (see Known issues).
   and two watchpoints, EBREAK halts, register, accumulator and CSR access of a
   halted context, and word access to the TCMs and the bus.
 - AXI4 128-bit master with eight reads outstanding on distinct IDs for cache
-  lines and device accesses, AXI4 64-bit slave into both TCMs, APB system
-  registers and cycle, issue, retire and stall counters.
+  lines and device accesses, AXI4 64-bit slave into both TCMs that moves a
+  read burst at one beat a cycle from the I-TCM, APB system registers and
+  cycle, issue, retire and stall counters.
 - The primary's device reads have their own read ID and the first claim on the
   read address channel. They can still wait behind a secondary read that is
   already presented there, because that read must stay valid until accepted.
@@ -176,10 +178,10 @@ measured it. The targets are the customer's requirements.
 
 | Measurement | Target | Result | Make target (test) |
 | --- | --- | --- | --- |
-| Unit testbenches and top-level tests against the reference model | all pass | 228 passed, 0 failed, none listed as known, on the RTL with error checking (run on the coverage builds) | `make COVERAGE=1 test` |
+| Unit testbenches and top-level tests against the reference model | all pass | 238 passed, 0 failed, none listed as known (run on the coverage builds) | `make COVERAGE=1 test` |
 | RV32IM C programs, register writes against qemu-riscv32 | identical | identical for checksum, sort and fir, from the I-TCM and from the cacheable region | `make test` (`checksum`, `sort`, `fir` and their `_cached` runs) |
-| Lint and elaboration | clean | clean, 63,446 cells after flattening, every RTL file unchanged by `verible-verilog-format` (RTL with error checking) | `make lint elab` |
-| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 100% of line points (1048 of 1048), 99.9% of branch points (1682 of 1684), eleven waivers (RTL with error checking) | `make COVERAGE=1 coverage` |
+| Lint and elaboration | clean | clean, 63,499 cells after flattening, every RTL file unchanged by `verible-verilog-format` | `make lint elab` |
+| Line and branch coverage of the RTL, unit and top-level tests merged | at least 90% each | 100% of line points (1049 of 1049), 99.9% of branch points (1682 of 1684), eleven waivers | `make COVERAGE=1 coverage` |
 | Cover points of the test plan (`dv/cover_points.txt`) | every point hit | 34 of 34 hit, the ten marked top (`c_watch_halt`, `c_step`, `c_exit_joiner_queue_full`, `c_queue_full_create_zero`, `c_lr_drain_meet`, `c_wb_err_wait`, `c_wb_retry`, `c_retry_corrected`, `c_retry_uncorrectable`, `c_drain_dropped`) also in top-level tests | `make COVERAGE=1 coverage` |
 | Primary interrupt latency, sampling to first handler issue | at most 14 cycles | 8 cycles | `make test` (`irq_latency`, `target_irq_pri`, `target_irq_pri_bp`, `target_irq_pri_miss`) |
 | Latency on a secondary asleep in WFI, other contexts busy | at most 20 cycles | 7 to 12 cycles | `make test` (`target_irq_sec`, `target_irq_sec_bp`, `target_irq_sec_dma`, `target_progress_irq`, `target_irq_sec_miss`) |
@@ -197,7 +199,7 @@ measured it. The targets are the customer's requirements.
 | TCM error checking against the reference model: every reader with single and double errors, review cases E1 to E3, scrub, walk, injection, checking off, reset in a walk, a split packet and a debug step | all pass | pass | `make test` (`ecc_dtcm_readers`, `ecc_dtcm_forward`, `ecc_dtcm_rmw`, `ecc_dtcm_init`, `ecc_itcm_readers`, `ecc_ctrl_*`, `ecc_split_step`, `ecc_random_*`) |
 | The same with a secondary halted, stepped or interrupted while its packet waits for slot 3 | 0 | 0 of 21,054 packets in each test | `make test` (`split_hold_halt`, `split_hold_irq`) |
 | Two-packet loop, cycles per iteration in steady state | 2 | 2 | `make test` (`loop_rate`) |
-| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | release 1.0: 39 killed and 1 waived of 40 rows. With error checking: five rows left with their rewritten lines, and of the twelve rows of the sixth and seventh draws eleven are killed and 7.03 survives (a listed known issue) | `make COVERAGE=1 mutants-ci` |
+| Mutants of `dv/mutants.rst`, each against its test | every row killed, at most two waived | 48 killed, 2 waived (2.01, and 8.04 proved equivalent by eqy) and 7.03 a known survivor of 51 rows | `make COVERAGE=1 mutants-ci` |
 | Aging bound of an arbiter, boosted requesters included | at most 32 | 19 with four requesters, one or two grants, proved unbounded | `make formal` |
 | Every operation issues once, primary issue independent of secondaries | proved | proved unbounded on two contexts | `make formal` |
 | Ready queue head is the highest priority and the oldest among equals, a push or pop adds or removes exactly one entry | proved | proved unbounded, four entries | `make formal` |
@@ -209,10 +211,10 @@ measured it. The targets are the customer's requirements.
 | D-TCM load/store rules with the read-modify-write merge cycle and the scrub, nine configurations | no violation or deadlock | pass, 51,607 to 810,930 states each | `make model` |
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) on the release 1.0 RTL | `make synth-B` |
-| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 662,578 cells and 36 macros, 77.5 ps (WC), 1302.1 ps (BC), RTL with error checking | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer) on the release 1.0 RTL | `make pnr-B` |
-| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: 25 of 26 blocks pass, and `dkd_pipe_rd` (the RD stage as its own logic, 11,838 ports) has no routed result, its last two runs stopped for memory in detailed routing at 24.3 and 24.4 GB, on the release 1.0 RTL (see `syn/README.rst`) | `make pnr` |
-| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of `make synth` on the final RTL (run 8): no control output unknown from the first edge in reset, the `memory` program ends with the model's end code after 1,969 cycles, and its device write and 15 D-TCM words match on the release 1.0 RTL | `make gates-run` |
+| Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 663,036 cells and 36 macros, 77.1 ps (WC), 1302.0 ps (BC) | `make synth` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer). 21 of them are laid out on the current source of the block, among them the merge unit (70.6 ps setup at WC), AXI slave, I-TCM, reservation unit and LR.W wait unit. The D-TCM, system registers, fetch port and trap unit rows are of an older source | `make pnr-B` |
+| Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: 25 of 26 blocks pass, and `dkd_pipe_rd` (the RD stage as its own logic, 11,838 ports) has no routed result, its last two runs stopped for memory in detailed routing at 24.3 and 24.4 GB (see `syn/README.rst`) | `make pnr` |
+| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | release 1.0 netlist (run 8): passed. Current netlist (run 10): reset passed, the program did not end (see Known issues) | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
 and progress figures come from a checker bound to the merge unit
@@ -231,20 +233,21 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- Of the blocks that TCM error checking changed, the AXI slave, store
-  buffer, `lsu_ex` and `lsu_wait` have been laid out again and pass (the AXI slave with
-  872.2 ps setup at WC and 7.1 ps hold at BC). The I-TCM's first run stopped
-  in its clock tree step at the resizer's buffer limit after 3,191 hold
-  buffers on its new registers, and its second attempt, with only the macro
-  pins repaired to 80 ps as for the caches, has not been run. The D-TCM,
-  system registers, fetch port and trap unit have not been
-  laid out again, and `make gates` has not run
-  on the new netlist. The full top (77.5 ps of setup slack at WC), the
-  D-TCM (548.0 ps) and the I-TCM (892.5 ps) were synthesized on the new RTL,
-  and no other unit alone. The D-TCM passed its release layout only
-  with setup repaired to 300 ps, and its injection now adds an XOR and a
-  lowest-bank pick on the RAM write data after the bank arbitration. If that
-  path does not close, the injection decision moves one register earlier.
+- Of the blocks that TCM error checking changed, the D-TCM, system
+  registers, fetch port and trap unit have not been laid out on the current
+  RTL. Their rows in `syn/README.rst` are marked older source. A run of the
+  D-TCM on the current RTL was started and had not finished. The D-TCM passed
+  its release layout only with setup repaired to 300 ps, and its injection
+  now adds an XOR and a lowest-bank pick on the RAM write data after the
+  bank arbitration.
+- `make gates` on the current netlist (run 10) fails. Reset passes with every
+  control output known, and the image loads, but from cycle 4,192 of the
+  `memory` program `m_axi_arvalid` and `s_apb_pready` are unknown and the
+  program does not end. The gate-level testbench loaded the image into TCMs
+  whose contents start unknown, which the error checking specification
+  forbids before a partial write or a read (Interface, Initialization). It
+  now starts both TCM walks through `ECC_WALK` first. That testbench has not
+  yet been run on the netlist, so the cause is not confirmed.
 - The D-TCM scrub and the I-TCM scrub have no wait bound of their own. They
   take a bank only in cycles that DMA leaves free, so a DMA stream to a bank
   holds a scrub off, while the word stays correctable for every reader.
@@ -494,30 +497,29 @@ found by a test, a proof or by reading.
 
 ## CI stage times
 
-`.ci/run` in a fresh clone of the RTL with TCM error checking (later commits
-change only documents and layout settings), on all eight cores with an empty
-`HOME` while two layouts ran beside it, took 817 seconds and exited 0.
+`.ci/run` in a fresh clone of the current RTL and tests (later commits change
+only documents), on all eight cores with an empty `HOME` while two layouts and
+a gate-level run went on beside it, took 1,807 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 10 s | passed, 67 RTL files unchanged by the formatter |
-| test | 245 s | 228 passed, 0 failed |
-| elab | 10 s | passed, 63,446 cells |
-| coverage | 7 s | 100% of lines, 99.9% of branches, 34 of 34 cover points |
-| formal | 110 s | every proof passed |
-| mutants | 431 s | 45 killed, 1 known survivor (7.03) and 1 waived of 47 rows |
+| lint | 17 s | passed, 67 RTL files unchanged by the formatter |
+| test | 530 s | 238 passed, 0 failed |
+| elab | 24 s | passed, 63,499 cells |
+| coverage | 17 s | 100% of lines, 99.9% of branches, 34 of 34 cover points |
+| formal | 273 s | every proof passed |
+| mutants | 946 s | 48 killed, 1 known survivor (7.03) and 2 waived of 51 rows |
 
-Release 1.0 took 732 seconds in a four-core run (`taskset -c 4-7`): lint
-10 s, test 301 s, elab 11 s, coverage 5 s, formal 126 s and mutants 274 s.
+The surviving row 7.03 runs its top-level test to the end, which took 649 s
+of the mutant stage beside the layouts. Release 1.0 took 732 seconds in a
+four-core run (`taskset -c 4-7`) with less beside it: lint 10 s, test 301 s,
+elab 11 s, coverage 5 s, formal 126 s and mutants 274 s.
 
 The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
 2) took 2,882 seconds on an earlier tree with 185 tests, while the other six
 cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s, formal
-324 s and mutants 1,054 s. It has not been run on two cores since. Of the
-21 tests added since then, 13 took 98 seconds of simulation in all in an
-earlier 8-core run of `.ci/run`, and the other 8 (`randdbg_7` and the seven
-`dtcm_` tests) took 42 seconds in the release's 4-core run. The 22 error checking tests and 12 mutant rows added since have not been run on two cores. The reach tasks of
-the two merge proofs took 28 and 21 seconds in that earlier run.
+324 s and mutants 1,054 s. It has not been run on two cores since, so the 53
+tests and the mutant rows added after that tree have not been timed there.
 
 The testbenches are compiled at `-O1` (`SIM_OPT`), because at `-O2` gcc spent
 minutes on each of the largest evaluation functions and the tests ran no
