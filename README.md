@@ -246,8 +246,10 @@ found by a test, a proof or by reading.
   program does not end. The gate-level testbench loaded the image into TCMs
   whose contents start unknown, which the error checking specification
   forbids before a partial write or a read (Interface, Initialization). It
-  now starts both TCM walks through `ECC_WALK` first. That testbench has not
-  yet been run on the netlist, so the cause is not confirmed.
+  now starts both TCM walks through `ECC_WALK` first. On the RTL it passes
+  (`make gates-rtl`: walks end after 2,055 cycles, the program ends after
+  1,969 cycles and matches the model). It has not been run on the netlist, so
+  the cause is not confirmed.
 - The D-TCM scrub and the I-TCM scrub have no wait bound of their own. They
   take a bank only in cycles that DMA leaves free, so a DMA stream to a bank
   holds a scrub off, while the word stays correctable for every reader.
