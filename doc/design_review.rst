@@ -167,7 +167,7 @@ was fixed before the RTL changed.
      - Code and data are loaded by DMA and context 0 is resumed. Its first byte store to a stack word that nothing has written merges into random check bits, the drain finds the word uncorrectable and drops the store with a bus-error report, and a later byte load of the word faults in a correct program.
      - serious (false errors, lost stores)
      - A DMA load alone no longer counts as initialization. Every word is written whole before it is read or partly written, by the walk, a full-word DMA or debug write, SW or SC.W in the D-TCM, or a 64-bit beat with every strobe set in the I-TCM. Check bits are written also while checking is off.
-     - ``ecc_dtcm_init``, and the narrow writes into words and pairs never written in ``unit/dtcm`` and ``unit/fetch``
+     - ``ecc_dtcm_init``, the narrow writes into words and pairs never written in ``unit/dtcm`` and ``unit/fetch``, and the gate-level testbench, which walks both TCMs before its image load (``make gates-run``, ``make gates-xsim``)
    * - E2
      - A load in the packet after a store to the same word takes every byte from the store buffer, but the bank word it read as well holds an error. The load waits and completes with the old corrected word, or faults on a double error that the pending store is about to overwrite.
      - data corruption

@@ -7,7 +7,7 @@ GATES_RAMS := $(wildcard dv/gates/fakeram7_*.v)
 IVERILOG ?= iverilog
 VVP ?= vvp
 
-.PHONY: gates gates-run gates-rtl gates-netlist
+.PHONY: gates gates-run gates-rtl gates-xsim gates-netlist
 
 # synthesis of the full top, then the netlist run
 gates:
@@ -54,3 +54,23 @@ gates-run: gates-netlist $(GATES_BUILD)/$(GATES_TEST).expect
 # the same testbench on the RTL with the macros mapped, which checks the testbench
 gates-rtl: $(SYN_FILES) $(GATES_BUILD)/$(GATES_TEST).expect
 	@$(call gates_sim,rtl,the RTL,-DDKD_RAM_MACRO -I$(INC) $$(cat $(SYN_FILES)))
+
+# The RTL in Icarus takes one branch of an if or case on an unknown select,
+# so gates-rtl cannot see an unknown value reach a control register. Here
+# yosys elaborates the RTL to word-level cells and turns every if, case,
+# enable, synchronous reset and memory into multiplexers, whose output is
+# unknown where an unknown select picks between different values, as in the
+# netlist. The macros stay the models of dv/gates.
+GATES_XSIM_YS = read_verilog -lib $(GATES_RAMS); \
+	read_slang -DDKD_RAM_MACRO -I$(INC) -f $(TOP_F) --top $(TOP); \
+	hierarchy -check -top $(TOP); \
+	proc; flatten; opt_clean; \
+	memory -nomap; memory_map; opt_clean; \
+	pmuxtree; bwmuxmap; dffunmap; opt_clean; \
+	write_verilog -noattr $(GATES_BUILD)/xsim/$(TOP)_xsim.v
+
+gates-xsim: $(GATES_BUILD)/$(GATES_TEST).expect
+	@mkdir -p $(GATES_BUILD)/xsim
+	@$(YOSYS) -q -l $(GATES_BUILD)/xsim/yosys.log -p '$(GATES_XSIM_YS)' > /dev/null \
+		|| { tail -n 20 $(GATES_BUILD)/xsim/yosys.log; echo "gates-xsim: yosys failed"; exit 1; }
+	@$(call gates_sim,xsim,the RTL with unknown selects kept unknown,$(GATES_BUILD)/xsim/$(TOP)_xsim.v)

@@ -129,7 +129,7 @@ under `-j` it runs the proof files side by side. `make coverage` builds every te
 counters, runs every test and fails below 90% of line or branch points, on an
 unhit cover point or on a shipped RTL file without points. The tools come from
 Debian and the machine image: Verilator 5.052, slang, Verible, Yosys,
-SymbiYosys with ABC and Boolector, `gcc-riscv64-unknown-elf`, QEMU and ccache.
+SymbiYosys with ABC and Boolector, Icarus Verilog, `gcc-riscv64-unknown-elf`, QEMU and ccache.
 
 CI runs `bash .ci/run` in a fresh clone. It installs its Debian packages, then
 runs six stages with make's `-j` at the number of cores, and ends with the
@@ -142,7 +142,7 @@ The mutant stage runs one row per core, the top-level rows first.
 | --- | --- | --- |
 | lint | `make lint` | Verilator `-Wall`, slang and the Verible format check |
 | test | `make COVERAGE=1 test` | every test on the builds with coverage counters |
-| elab | `make elab` | Yosys elaboration checks |
+| elab | `make elab gates-xsim` | Yosys elaboration checks, and the gate-level testbench from unknown state on the elaborated RTL |
 | coverage | `make COVERAGE=1 coverage` | figures of the test stage's counts against the targets |
 | formal | `make formal` | every proof |
 | mutants | `make COVERAGE=1 mutants-ci` | the mutants of the units in `dv/mutants_enabled.txt` |
@@ -156,6 +156,7 @@ The mutant stage runs one row per core, the top-level rows first.
 | `make synth` | synthesis and timing of the full top on ASAP7 at 2500 ps |
 | `make pnr` | layout of each block of `PNR_BLOCKS` with the stock OpenROAD flow |
 | `make gates` | `make synth`, then its netlist in Icarus: reset from unknown state and one program against the reference model |
+| `make gates-xsim` | the same Icarus testbench on the RTL elaborated by Yosys with every if, case, enable and memory as multiplexers, so an unknown select stays unknown as in the netlist (about five minutes, no synthesis) |
 
 The full top is past 40,000 cells, so `make pnr` lays it out unit by unit from
 one configuration and one SDC (`syn/`). The load/store unit, the fetch unit
@@ -212,9 +213,9 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) on the release 1.0 RTL | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 663,036 cells and 36 macros, 77.1 ps (WC), 1302.0 ps (BC) | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer). 21 of them are laid out on the current source of the block, among them the merge unit (70.6 ps setup at WC), AXI slave, I-TCM, reservation unit and LR.W wait unit. The D-TCM, system registers, fetch port and trap unit rows are of an older source | `make pnr-B` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer). 22 of them are laid out on the current source of the block, among them the merge unit (70.6 ps setup at WC), AXI slave, I-TCM, fetch port, reservation unit and LR.W wait unit. The D-TCM, system registers and trap unit rows are of an older source | `make pnr-B` |
 | Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: 25 of 26 blocks pass, and `dkd_pipe_rd` (the RD stage as its own logic, 11,838 ports) has no routed result, its last two runs stopped for memory in detailed routing at 24.3 and 24.4 GB (see `syn/README.rst`) | `make pnr` |
-| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | release 1.0 netlist (run 8): passed. Current netlist (run 10): reset passed, the program did not end (see Known issues) | `make gates-run` |
+| Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of run 10 (the current RTL): no control output unknown in any cycle from the first edge in reset, and the `memory` program ends after 1,969 cycles with its end code, device write and 15 D-TCM words equal to the model | `make gates-run` |
 
 The test figures are from one run of `.ci/run` on the final RTL. The latency
 and progress figures come from a checker bound to the merge unit
@@ -234,22 +235,12 @@ Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
 - Of the blocks that TCM error checking changed, the D-TCM, system
-  registers, fetch port and trap unit have not been laid out on the current
-  RTL. Their rows in `syn/README.rst` are marked older source. A run of the
-  D-TCM on the current RTL was started and had not finished. The D-TCM passed
+  registers and trap unit have not been laid out on the current RTL. Their
+  rows in `syn/README.rst` are marked older source. A run of the D-TCM on the
+  current RTL was started and did not finish in three and a half hours. The D-TCM passed
   its release layout only with setup repaired to 300 ps, and its injection
   now adds an XOR and a lowest-bank pick on the RAM write data after the
   bank arbitration.
-- `make gates` on the current netlist (run 10) fails. Reset passes with every
-  control output known, and the image loads, but from cycle 4,192 of the
-  `memory` program `m_axi_arvalid` and `s_apb_pready` are unknown and the
-  program does not end. The gate-level testbench loaded the image into TCMs
-  whose contents start unknown, which the error checking specification
-  forbids before a partial write or a read (Interface, Initialization). It
-  now starts both TCM walks through `ECC_WALK` first. On the RTL it passes
-  (`make gates-rtl`: walks end after 2,055 cycles, the program ends after
-  1,969 cycles and matches the model). It has not been run on the netlist, so
-  the cause is not confirmed.
 - The D-TCM scrub and the I-TCM scrub have no wait bound of their own. They
   take a bank only in cycles that DMA leaves free, so a DMA stream to a bank
   holds a scrub off, while the word stays correctable for every reader.
