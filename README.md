@@ -14,9 +14,10 @@ logic (see Known issues).
 
 Since release 1.0 both TCMs carry SECDED error checking. It runs at the top
 level against the reference model and the full top meets 400 MHz after
-synthesis. Of the blocks it changed, the AXI slave, I-TCM, store buffer and
+synthesis, and its netlist passes the gate-level run from unknown state. Of
+the blocks it changed, the AXI slave, I-TCM, fetch port, store buffer and
 load/store submodules are laid out on the current RTL and pass, and the
-D-TCM, system registers, fetch port and trap unit are not (see Known issues).
+D-TCM, system registers and trap unit are not (see Known issues).
 
 ```
               boot_addr, boot_run, irq_src[63:0]
@@ -421,7 +422,8 @@ found by a test, a proof or by reading.
   remaining explanation is a mapping of the system registers in that netlist,
   most likely of the debug unit's long operation state, that was not safe for
   unknown values. It could not be confirmed, and no RTL fix is indicated. The
-  runs on the netlists of the fifth and sixth synthesis (the final RTL) pass.
+  runs on the netlists of later syntheses pass, that of the current RTL
+  (run 10) included.
   Synthesis and layout, section Gate-level run, gives the unit runs.
 - The proofs of the scheduler, the D-cache and the AXI master are bounded, at
   depths 10, 16 and 12, because `abc pdr` did not converge on them within
