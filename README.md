@@ -492,21 +492,20 @@ found by a test, a proof or by reading.
 
 ## CI stage times
 
-`.ci/run` in a fresh clone of the current RTL and tests (later commits change
-only documents), on all eight cores with an empty `HOME` while two layouts and
-a gate-level run went on beside it, took 1,807 seconds and exited 0.
+`.ci/run` in a fresh clone of the current tree, on five of the eight cores
+(`taskset -c 3-7`, so `nproc` gives 5) with an empty `HOME` while a layout
+ran on three others, took 1,452 seconds and exited 0.
 
 | Stage | Time | Result |
 | --- | --- | --- |
-| lint | 17 s | passed, 67 RTL files unchanged by the formatter |
-| test | 530 s | 238 passed, 0 failed |
-| elab | 24 s | passed, 63,499 cells |
-| coverage | 17 s | 100% of lines, 99.9% of branches, 34 of 34 cover points |
-| formal | 273 s | every proof passed |
-| mutants | 946 s | 48 killed, 1 known survivor (7.03) and 2 waived of 51 rows |
+| lint | 12 s | passed, 67 RTL files unchanged by the formatter |
+| test | 332 s | 238 passed, 0 failed |
+| elab | 343 s | passed, 63,499 cells, and `make gates-xsim` passed |
+| coverage | 7 s | 100% of lines, 99.9% of branches, 34 of 34 cover points |
+| formal | 145 s | every proof passed |
+| mutants | 609 s | 48 killed, 1 known survivor (7.03) and 2 waived of 51 rows |
 
-The surviving row 7.03 runs its top-level test to the end, which took 649 s
-of the mutant stage beside the layouts. Release 1.0 took 732 seconds in a
+The surviving row 7.03 runs its top-level test to the end. Release 1.0 took 732 seconds in a
 four-core run (`taskset -c 4-7`) with less beside it: lint 10 s, test 301 s,
 elab 11 s, coverage 5 s, formal 126 s and mutants 274 s.
 
