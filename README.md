@@ -15,9 +15,9 @@ logic (see Known issues).
 Since release 1.0 both TCMs carry SECDED error checking. It runs at the top
 level against the reference model and the full top meets 400 MHz after
 synthesis, and its netlist passes the gate-level run from unknown state. Of
-the blocks it changed, the AXI slave, I-TCM, fetch port, trap unit, store
-buffer and load/store submodules are laid out on the current RTL and pass,
-and the D-TCM and system registers are not (see Known issues).
+the blocks it changed, the AXI slave, system registers, I-TCM, fetch port,
+trap unit, store buffer and load/store submodules are laid out on the current
+RTL and pass, and the D-TCM is not (see Known issues).
 
 ```
               boot_addr, boot_run, irq_src[63:0]
@@ -214,7 +214,7 @@ measured it. The targets are the customer's requirements.
 | D-cache message and port rules, three configurations | no violation or deadlock | pass, 121k to 1.3M states each | `make model` |
 | Setup slack at 2500 ps after synthesis, worst corner, per unit | 0 ps or more | 142.5 ps (merge) to 1331.0 ps, the pipeline as its submodules of `make pnr` (211.2 ps for the trap unit) on the release 1.0 RTL | `make synth-B` |
 | Full top after synthesis at 2500 ps: cells, setup slack at WC and BC | 0 ps or more | 663,036 cells and 36 macros, 77.1 ps (WC), 1302.0 ps (BC) | `make synth` |
-| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer). 23 of them are laid out on the current source of the block, among them the merge unit (70.6 ps setup at WC), AXI slave, I-TCM, fetch port, trap unit, reservation unit and LR.W wait unit. The D-TCM and system registers rows are of an older source | `make pnr-B` |
+| Routed blocks at 2500 ps: DRC, setup and hold slack at WC and BC, with the extracted wires | no DRC, no negative slack | 25 blocks pass: the system registers, AXI slave, AXI master, merge unit and scheduler, the D-cache, the D-TCM and five other load/store submodules, the I-cache, I-TCM, packet buffer and fetch port (with its predictor half) of the fetch unit, and the operand bypass, register bank, operand capture, MPU, MAC, divider, EX1 and EX2 stages and trap unit of the pipeline (worst setup 4.6 ps, D-cache; worst hold 3.8 ps, packet buffer). 24 of them are laid out on the current source of the block, among them the merge unit (70.6 ps setup at WC), AXI slave, system registers, I-TCM, fetch port, trap unit, reservation unit and LR.W wait unit. The D-TCM row is of an older source | `make pnr-B` |
 | Every block of `make pnr` routed at 2500 ps, setup and hold at WC and BC | every net routed, no DRC, no negative slack | not passed: 25 of 26 blocks pass, and `dkd_pipe_rd` (the RD stage as its own logic, 11,838 ports) has no routed result, its last two runs stopped for memory in detailed routing at 24.3 and 24.4 GB (see `syn/README.rst`) | `make pnr` |
 | Synthesized netlist: one top-level test, and reset from X in Icarus | the test passes, every control output known after reset | passed on the netlist of run 10 (the current RTL): no control output unknown in any cycle from the first edge in reset, and the `memory` program ends after 1,969 cycles with its end code, device write and 15 D-TCM words equal to the model | `make gates-run` |
 
@@ -235,9 +235,9 @@ placement, and `syn/README.rst` has the full table.
 Each line is a feature not yet built, a target not yet met, or a weakness
 found by a test, a proof or by reading.
 
-- Of the blocks that TCM error checking changed, the D-TCM and the system
-  registers have not been laid out on the current RTL. Their
-  rows in `syn/README.rst` are marked older source. A run of the D-TCM on the
+- Of the blocks that TCM error checking changed, the D-TCM has not been
+  laid out on the current RTL. Its row in `syn/README.rst` is marked older
+  source. A run of the D-TCM on the
   current RTL was started and did not finish in three and a half hours. The D-TCM passed
   its release layout only with setup repaired to 300 ps, and its injection
   now adds an XOR and a lowest-bank pick on the RAM write data after the
