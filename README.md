@@ -242,6 +242,19 @@ found by a test, a proof or by reading.
   its release layout only with setup repaired to 300 ps, and its injection
   now adds an XOR and a lowest-bank pick on the RAM write data after the
   bank arbitration.
+- A load whose bytes all come from its store buffer still reads its D-TCM
+  word and reports that word's error, as the Interface specification says
+  (TCM error checking, Reads with an error). A program that stores a whole
+  word and loads it before the store drains therefore has the word's
+  power-up contents checked. Without a walk, a correct program can set
+  `ECC_STATUS`, add to the count and load a scrub from a word that it has
+  written. The `memory` program does this at `0x0002043C`. In the
+  gate-level run without the walks, and in `make gates-xsim` without them,
+  the unknown codeword made the D-TCM's error flags, scrub request and bank
+  arbitration unknown, and then the bus outputs. With the walks the run
+  passes. The report is not yet suppressed for a fully forwarded load, and
+  no top-level test checks the status registers after such a load to a word
+  never walked.
 - The D-TCM scrub and the I-TCM scrub have no wait bound of their own. They
   take a bank only in cycles that DMA leaves free, so a DMA stream to a bank
   holds a scrub off, while the word stays correctable for every reader.
