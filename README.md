@@ -522,11 +522,11 @@ The surviving row 7.03 runs its top-level test to the end. Release 1.0 took 732 
 four-core run (`taskset -c 4-7`) with less beside it: lint 10 s, test 301 s,
 elab 11 s, coverage 5 s, formal 126 s and mutants 274 s.
 
-The same script restricted to two cores (`taskset -c 6,7`, so `nproc` gives
-2) took 2,882 seconds on an earlier tree with 185 tests, while the other six
-cores ran layouts: lint 14 s, test 1,462 s, elab 19 s, coverage 9 s, formal
-324 s and mutants 1,054 s. It has not been run on two cores since, so the 53
-tests and the mutant rows added after that tree have not been timed there.
+The same script in another fresh clone restricted to two cores (`taskset -c
+6,7`, so `nproc` gives 2), with the five-core run and then a layout on the
+other cores, took 2,415 seconds and exited 0: lint 10 s, test 819 s, elab
+378 s, coverage 11 s, formal 254 s and mutants 941 s, with the same results
+as above.
 
 The testbenches are compiled at `-O1` (`SIM_OPT`), because at `-O2` gcc spent
 minutes on each of the largest evaluation functions and the tests ran no
