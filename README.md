@@ -499,13 +499,14 @@ found by a test, a proof or by reading.
 - The D-cache models have one way per set and one data value per line, and
   leave out byte lanes, the whole-cache CMOs and store buffers deeper than one
   entry. The port model also leaves out LR/SC, CMOs, FENCE and errors.
-- Mutant 2.01 is waived as equivalent, with the reason in the table.
+- Mutants 2.01 and 8.04 are waived as equivalent, with the reasons in the table.
 - Images do not depend on the kernel fragments that the target programs
   include, so `make clean` is needed after editing one.
 
 ## CI stage times
 
-`.ci/run` in a fresh clone of the current tree, on five of the eight cores
+`.ci/run` in a fresh clone of the current RTL and tests (later commits change
+only documents), on five of the eight cores
 (`taskset -c 3-7`, so `nproc` gives 5) with an empty `HOME` while a layout
 ran on three others, took 1,452 seconds and exited 0.
 
@@ -523,8 +524,8 @@ four-core run (`taskset -c 4-7`) with less beside it: lint 10 s, test 301 s,
 elab 11 s, coverage 5 s, formal 126 s and mutants 274 s.
 
 The same script in another fresh clone restricted to two cores (`taskset -c
-6,7`, so `nproc` gives 2), with the five-core run and then a layout on the
-other cores, took 2,415 seconds and exited 0: lint 10 s, test 819 s, elab
+6,7`, so `nproc` gives 2), while two layouts in turn ran on the other
+cores, took 2,415 seconds and exited 0: lint 10 s, test 819 s, elab
 378 s, coverage 11 s, formal 254 s and mutants 941 s, with the same results
 as above.
 
