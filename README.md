@@ -252,9 +252,9 @@ found by a test, a proof or by reading.
   gate-level run without the walks, and in `make gates-xsim` without them,
   the unknown codeword made the D-TCM's error flags, scrub request and bank
   arbitration unknown, and then the bus outputs. With the walks the run
-  passes. The report is not yet suppressed for a fully forwarded load, and
-  no top-level test checks the status registers after such a load to a word
-  never walked.
+  passes. The report is not yet suppressed for a fully forwarded load. The
+  case was found by tracing the gate-level run, and the project's own
+  testbench has no test of it yet.
 - The D-TCM scrub and the I-TCM scrub have no wait bound of their own. They
   take a bank only in cycles that DMA leaves free, so a DMA stream to a bank
   holds a scrub off, while the word stays correctable for every reader.
